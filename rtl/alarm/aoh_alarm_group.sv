@@ -8,20 +8,36 @@ module aoh_alarm_group
     aoh_tx_ca_if.src ca
 );
 
-  // Give every slot the action of its head, so a group changes in one cycle
+  localparam int CA_W = $bits(slot_ca_t);
+  localparam int POSITION_ROUNDS = ROUNDS / STS3_PER_LANE;
+
+  // Find the head of the group at each STS-3 position
+  slot_ca_t [LANES-1:0][STS3_PER_LANE-1:0] head_ca;
+  logic [LANES-1:0][STS3_PER_LANE-1:0][CA_W-1:0] grouped;
+
   for (genvar l = 0; l < LANES; l++) begin : g_lane
-    for (genvar r = 0; r < ROUNDS; r++) begin : g_round
+    for (genvar p = 0; p < STS3_PER_LANE; p++) begin : g_position
       always_comb begin
-        unique case (cfg.ctype[l][r%STS3_PER_LANE])
-          CT_STS3C:   ca.ca[l][r] = slot.ca[l][r%STS3_PER_LANE];
-          CT_STS12C:  ca.ca[l][r] = slot.ca[l][r%4];
-          CT_STS48C:  ca.ca[l][r] = slot.ca[l][0];
-          CT_STS192C: ca.ca[l][r] = (cfg.mode == LINE_1X768) ? slot.ca[l%4][0] : slot.ca[l-l%4][0];
-          CT_STS768C: ca.ca[l][r] = slot.ca[0][0];
-          default:    ca.ca[l][r] = slot.ca[l][r];
+        grouped[l][p] = '1;
+        unique case (cfg.ctype[l][p])
+          CT_STS3C: head_ca[l][p] = slot.ca[l][p];
+          CT_STS12C: head_ca[l][p] = slot.ca[l][p%4];
+          CT_STS48C: head_ca[l][p] = slot.ca[l][0];
+          CT_STS192C:
+          head_ca[l][p] = (cfg.mode == LINE_1X768) ? slot.ca[l%4][0] : slot.ca[l-l%4][0];
+          CT_STS768C: head_ca[l][p] = slot.ca[0][0];
+          default: begin
+            grouped[l][p] = '0;
+            head_ca[l][p] = slot.ca[l][p];
+          end
         endcase
       end
     end
+
+    // Give every grouped slot its head's action, so a group changes in one cycle. Rounds r,
+    // r + 16 and r + 32 share an STS-3 position, so the position vectors are repeated.
+    assign ca.ca[l] = ({POSITION_ROUNDS{head_ca[l]}} & {POSITION_ROUNDS{grouped[l]}}) |
+        (slot.ca[l] & ~{POSITION_ROUNDS{grouped[l]}});
   end
 
   // Pass everything else through

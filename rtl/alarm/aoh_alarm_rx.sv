@@ -233,51 +233,51 @@ module aoh_alarm_rx
     port_t lane_port_index;
     assign lane_port_index = lane_port(lane_t'(l), cfg.mode);
 
+    // Clear the swept slot in the first sweep, then let the records overwrite it
     always_ff @(posedge clk) begin
-      for (int r = 0; r < ROUNDS; r++) begin
-        logic sweep_hit;
-        logic ptr_hit;
-        logic poh_hit;
-        logic [REI_P_W:0] rei_sum;
-        logic [REI_P_W-1:0] rei_base;
-        sweep_hit = slot_read && (sweep_round == round_t'(r));
-        ptr_hit   = ptr_evt.valid[l] && (ptr_evt.round[l] == round_t'(r));
-        poh_hit   = poh_evt.valid[l] && (poh_evt.round[l] == round_t'(r));
+      if (slot_read && clearing) begin
+        // Start every slot in LOP, as the pointer interpreter does, so a through slot sends
+        // AIS-P until its first pointer record shows it in frame
+        ptr_table[l][sweep_round] <= '{ais: 1'b0, lop: 1'b1, ones: 1'b0};
+        poh_table[l][sweep_round] <= '0;
+      end
 
-        if (ptr_hit) begin
-          ptr_table[l][r] <= '{
-              ais: ptr_evt.evt[l].ais,
-              lop: ptr_evt.evt[l].lop,
-              ones: ptr_evt.evt[l].ones
-          };
-        end else if (sweep_hit && clearing) begin
-          // Start every slot in LOP, as the pointer interpreter does, so a through slot sends
-          // AIS-P until its first pointer record shows it in frame
-          ptr_table[l][r] <= '{ais: 1'b0, lop: 1'b1, ones: 1'b0};
-        end
+      if (ptr_evt.valid[l]) begin
+        ptr_table[l][ptr_evt.round[l]] <= '{
+            ais: ptr_evt.evt[l].ais,
+            lop: ptr_evt.evt[l].lop,
+            ones: ptr_evt.evt[l].ones
+        };
+      end
 
-        if (poh_hit) begin
-          poh_table[l][r] <= '{
-              lom: poh_evt.evt[l].lom,
-              pdi: poh_evt.evt[l].pdi,
-              rdi_p: poh_evt.evt[l].rdi,
-              vc_ais: poh_evt.evt[l].vc_ais,
-              tim: poh_evt.evt[l].tim,
-              plm: poh_evt.evt[l].plm,
-              uneq: poh_evt.evt[l].uneq
-          };
-        end else if (sweep_hit && clearing) begin
-          poh_table[l][r] <= '0;
-        end
+      if (poh_evt.valid[l]) begin
+        poh_table[l][poh_evt.round[l]] <= '{
+            lom: poh_evt.evt[l].lom,
+            pdi: poh_evt.evt[l].pdi,
+            rdi_p: poh_evt.evt[l].rdi,
+            vc_ais: poh_evt.evt[l].vc_ais,
+            tim: poh_evt.evt[l].tim,
+            plm: poh_evt.evt[l].plm,
+            uneq: poh_evt.evt[l].uneq
+        };
+      end
+    end
 
-        // Keep a count that arrives in the cycle its slot is read
-        rei_base = sweep_hit ? '0 : rei_table[l][r];
-        rei_sum  = {1'b0, rei_base} + {1'b0, poh_evt.evt[l].b3_errors};
-        if (poh_hit) begin
-          rei_table[l][r] <= (rei_sum > REI_P_SAT) ? REI_P_W'(REI_P_SAT) : rei_sum[REI_P_W-1:0];
-        end else begin
-          rei_table[l][r] <= rei_base;
-        end
+    // Keep a count that arrives in the cycle its slot is read
+    logic [  REI_P_W:0] rei_sum;
+    logic [REI_P_W-1:0] rei_base;
+
+    assign rei_base = (slot_read && sweep_round == poh_evt.round[l]) ? '0 :
+        rei_table[l][poh_evt.round[l]];
+    assign rei_sum = {1'b0, rei_base} + {1'b0, poh_evt.evt[l].b3_errors};
+
+    always_ff @(posedge clk) begin
+      if (slot_read) begin
+        rei_table[l][sweep_round] <= '0;
+      end
+      if (poh_evt.valid[l]) begin
+        rei_table[l][poh_evt.round[l]] <= (rei_sum > REI_P_SAT) ? REI_P_W'(REI_P_SAT) :
+            rei_sum[REI_P_W-1:0];
       end
     end
 

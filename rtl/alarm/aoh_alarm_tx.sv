@@ -85,54 +85,66 @@ module aoh_alarm_tx
   logic [REI_P_W-1:0] rei_table[LANES][ROUNDS];
   logic [LANES-1:0][ROUNDS-1:0] pending;
 
+  logic clear_valid;
+  round_t clear_round;
+
+  assign clear_valid = slot_clear && (slot_clear_index[9:4] < 6'(ROUNDS));
+  assign clear_round = round_t'(slot_clear_index[9:4]);
+
   for (genvar l = 0; l < LANES; l++) begin : g_lane
     always_ff @(posedge clk) begin
-      for (int r = 0; r < ROUNDS; r++) begin
-        if (slot_write && write_round == round_t'(r)) begin
-          ca.ca[l][r] <= lane_records[l].ca;
-          flag_table[l][r] <= lane_records[l].flags;
-          server_table[l][r] <= lane_records[l].server;
-          sf_table[l][r] <= lane_records[l].sf;
-          sd_table[l][r] <= lane_records[l].sd;
-        end
+      if (slot_write) begin
+        ca.ca[l][write_round] <= lane_records[l].ca;
+        flag_table[l][write_round] <= lane_records[l].flags;
+        server_table[l][write_round] <= lane_records[l].server;
+        sf_table[l][write_round] <= lane_records[l].sf;
+        sd_table[l][write_round] <= lane_records[l].sd;
       end
     end
 
     // Record an event on every flag change after the first sweep
+    logic clear_hit;
+    slot_flags_t write_clear_bits;
+
+    assign clear_hit = clear_valid && (slot_clear_index[3:0] == lane_t'(l));
+    assign write_clear_bits = (clear_hit && clear_round == write_round) ? slot_clear_bits : '0;
+
     always_ff @(posedge clk) begin
-      for (int r = 0; r < ROUNDS; r++) begin
-        slot_flags_t set_bits;
-        slot_flags_t clear_bits;
-        set_bits = (slot_write && sweep_seen && write_round == round_t'(r)) ?
-            (lane_records[l].flags ^ flag_table[l][r]) : '0;
-        clear_bits = (slot_clear && slot_clear_index == slot_t'(16 * r + l)) ? slot_clear_bits : '0;
-        if (!rst_n) begin
+      if (!rst_n) begin
+        for (int r = 0; r < ROUNDS; r++) begin
           event_table[l][r] <= '0;
-        end else begin
-          event_table[l][r] <= (event_table[l][r] & ~clear_bits) | set_bits;
+        end
+      end else begin
+        // The write comes second, so it keeps a clear of the same slot
+        if (clear_hit) begin
+          event_table[l][clear_round] <= event_table[l][clear_round] & ~slot_clear_bits;
+        end
+        if (slot_write && sweep_seen) begin
+          event_table[l][write_round] <= (event_table[l][write_round] & ~write_clear_bits) |
+              (lane_records[l].flags ^ flag_table[l][write_round]);
         end
       end
     end
 
     // Sum REI-P per slot, keeping a count that arrives with a take
+    logic [  REI_P_W:0] rei_sum;
+    logic [REI_P_W-1:0] rei_base;
+
+    assign rei_base = (ca.rei_p_take[l] && ca.rei_p_round == write_round) ? '0 :
+        rei_table[l][write_round];
+    assign rei_sum = {1'b0, rei_base} + {1'b0, lane_records[l].rei};
+
     always_ff @(posedge clk) begin
-      for (int r = 0; r < ROUNDS; r++) begin
-        logic take_hit;
-        logic [REI_P_W:0] sum;
-        logic [REI_P_W-1:0] base;
-        take_hit = ca.rei_p_take[l] && ca.rei_p_round == round_t'(r);
-        base = take_hit ? '0 : rei_table[l][r];
-        sum = {1'b0, base} + {1'b0, lane_records[l].rei};
-        if (slot_write && write_round == round_t'(r)) begin
-          if (!sweep_seen) begin
-            rei_table[l][r] <= '0;
-          end else if (sum > REI_P_SAT) begin
-            rei_table[l][r] <= REI_P_W'(REI_P_SAT);
-          end else begin
-            rei_table[l][r] <= sum[REI_P_W-1:0];
-          end
+      if (ca.rei_p_take[l]) begin
+        rei_table[l][ca.rei_p_round] <= '0;
+      end
+      if (slot_write) begin
+        if (!sweep_seen) begin
+          rei_table[l][write_round] <= '0;
+        end else if (rei_sum > REI_P_SAT) begin
+          rei_table[l][write_round] <= REI_P_W'(REI_P_SAT);
         end else begin
-          rei_table[l][r] <= base;
+          rei_table[l][write_round] <= rei_sum[REI_P_W-1:0];
         end
       end
     end
