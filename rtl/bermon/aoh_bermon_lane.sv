@@ -473,22 +473,34 @@ module aoh_bermon_lane
   end
 
   // Set and clear the alerts
-  for (genvar r = 0; r < ROUNDS; r++) begin : g_tca
+  function automatic logic [PATH_TCA_TYPES-1:0] tca_next(input round_t index);
     logic [PATH_TCA_TYPES-1:0] set_bits;
     logic [PATH_TCA_TYPES-1:0] clear_bits;
+    set_bits = ((s1_ptr_valid && s1_ptr_addr == index) ? ptr_cross : '0) |
+        ((s1_poh_valid && s1_poh_addr == index) ? poh_cross : '0);
+    clear_bits = (tca_clear && tca_clear_round == index) ? tca_clear_mask : '0;
+    return (tca[index] & ~clear_bits) | set_bits;
+  endfunction
 
-    assign set_bits = ((s1_ptr_valid && s1_ptr_addr == round_t'(r)) ? ptr_cross : '0) |
-        ((s1_poh_valid && s1_poh_addr == round_t'(r)) ? poh_cross : '0);
-    assign clear_bits = (tca_clear && tca_clear_round == round_t'(r)) ? tca_clear_mask : '0;
-    assign tca_any[r] = |tca[r];
-
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        tca[r] <= '0;
-      end else begin
-        tca[r] <= (tca[r] & ~clear_bits) | set_bits;
+  // Every write of a round takes its whole next value, so two writes of one round agree
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tca <= '0;
+    end else begin
+      if (tca_clear && tca_clear_round < round_t'(ROUNDS)) begin
+        tca[tca_clear_round] <= tca_next(tca_clear_round);
+      end
+      if (s1_ptr_valid && s1_ptr_addr < round_t'(ROUNDS)) begin
+        tca[s1_ptr_addr] <= tca_next(s1_ptr_addr);
+      end
+      if (s1_poh_valid && s1_poh_addr < round_t'(ROUNDS)) begin
+        tca[s1_poh_addr] <= tca_next(s1_poh_addr);
       end
     end
+  end
+
+  for (genvar r = 0; r < ROUNDS; r++) begin : g_tca
+    assign tca_any[r] = |tca[r];
   end
 
   // Drive SF and SD of the heads
