@@ -153,20 +153,17 @@ module aoh_txoh_regs
     end
   end
 
-  // Write the slot table
-  for (genvar l = 0; l < LANES; l++) begin : g_lane
-    for (genvar r = 0; r < ROUNDS; r++) begin : g_round
-      always_ff @(posedge clk) begin
-        if (sweep_busy && (sweep_round == round_t'(r))) begin
-          slot_cfg[l][r].pointer  <= POINTER_RESET;
-          slot_cfg[l][r].c2       <= C2_RESET;
-          slot_cfg[l][r].trace_64 <= 1'b0;
-          slot_cfg[l][r].mode     <= TXM_THROUGH;
-        end else if (serve && pend_we && slot_hit && !slot_bad && (slot_lane == lane_t'(l))
-                     && (slot_round == round_t'(r))) begin
-          slot_cfg[l][r] <= slot_wdata;
-        end
+  // Write the slot table, where the sweep resets one round of every lane
+  always_ff @(posedge clk) begin
+    if (sweep_busy) begin
+      for (int l = 0; l < LANES; l++) begin
+        slot_cfg[l][sweep_round].pointer  <= POINTER_RESET;
+        slot_cfg[l][sweep_round].c2       <= C2_RESET;
+        slot_cfg[l][sweep_round].trace_64 <= 1'b0;
+        slot_cfg[l][sweep_round].mode     <= TXM_THROUGH;
       end
+    end else if (serve && pend_we && slot_hit && !slot_bad) begin
+      slot_cfg[slot_lane][slot_round] <= slot_wdata;
     end
   end
 
