@@ -64,8 +64,14 @@ module aoh_es_chk
   assert property (@(posedge tx_clk) disable iff (!tx_rst_n || !tx_seen) reg_ack |=> !reg_ack)
   else $error("es: register answer longer than one cycle");
 
-  assert property (@(posedge tx_clk) disable iff (!tx_rst_n || !tx_seen) reg_req |-> ##[1:64] reg_ack)
-  else $error("es: register access not answered within 64 cycles");
+  aoh_window_chk #(
+      .WHAT("es: register access not answered within 64 cycles")
+  ) u_reg_answer (
+      .clk   (tx_clk),
+      .enable(tx_rst_n && tx_seen),
+      .start (reg_req),
+      .done  (reg_ack)
+  );
 
 endmodule
 

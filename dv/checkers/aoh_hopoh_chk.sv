@@ -18,12 +18,33 @@ module aoh_hopoh_chk
 );
 
   // Register handshakes answer within 64 cycles with a single pulse
-  a_regs_ack :
-  assert property (@(posedge clk) disable iff (!rst_n) regs_req |-> ##[1:64] regs_ack);
-  a_exp_ack :
-  assert property (@(posedge clk) disable iff (!rst_n) exp_req |-> ##[1:64] exp_ack);
-  a_acc_ack :
-  assert property (@(posedge clk) disable iff (!rst_n) acc_req |-> ##[1:64] acc_ack);
+  aoh_window_chk #(
+      .WHAT("hopoh: register access not answered within 64 cycles")
+  ) a_regs_ack (
+      .clk   (clk),
+      .enable(rst_n),
+      .start (regs_req),
+      .done  (regs_ack)
+  );
+
+  aoh_window_chk #(
+      .WHAT("hopoh: expected trace access not answered within 64 cycles")
+  ) a_exp_ack (
+      .clk   (clk),
+      .enable(rst_n),
+      .start (exp_req),
+      .done  (exp_ack)
+  );
+
+  aoh_window_chk #(
+      .WHAT("hopoh: accepted trace access not answered within 64 cycles")
+  ) a_acc_ack (
+      .clk   (clk),
+      .enable(rst_n),
+      .start (acc_req),
+      .done  (acc_ack)
+  );
+
   a_regs_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) regs_ack |=> !regs_ack);
   a_exp_pulse :

@@ -69,8 +69,14 @@ module aoh_ptrgen_chk
   assert property (@(posedge clk) disable iff (!rst_n) reg_ack |=> !reg_ack)
   else $error("ptrgen: register answer longer than one cycle");
 
-  assert property (@(posedge clk) disable iff (!rst_n) reg_req |-> ##[1:64] reg_ack)
-  else $error("ptrgen: register access not answered within 64 cycles");
+  aoh_window_chk #(
+      .WHAT("ptrgen: register access not answered within 64 cycles")
+  ) u_reg_answer (
+      .clk   (clk),
+      .enable(rst_n),
+      .start (reg_req),
+      .done  (reg_ack)
+  );
 
 endmodule
 

@@ -46,10 +46,23 @@ module aoh_txoh_chk
   end
 
   // Every request is answered within 64 cycles
-  a_reg_answer :
-  assert property (@(posedge clk) disable iff (!rst_n) reg_req |-> ##[1:64] reg_ack);
-  a_trace_answer :
-  assert property (@(posedge clk) disable iff (!rst_n) trace_req |-> ##[1:64] trace_ack);
+  aoh_window_chk #(
+      .WHAT("txoh: register access not answered within 64 cycles")
+  ) a_reg_answer (
+      .clk   (clk),
+      .enable(rst_n),
+      .start (reg_req),
+      .done  (reg_ack)
+  );
+
+  aoh_window_chk #(
+      .WHAT("txoh: trace access not answered within 64 cycles")
+  ) a_trace_answer (
+      .clk   (clk),
+      .enable(rst_n),
+      .start (trace_req),
+      .done  (trace_ack)
+  );
 
   // No answer without a request, and one answer per request
   a_reg_no_stray :
@@ -91,9 +104,15 @@ module aoh_txoh_chk
   assert property (@(posedge clk) disable iff (!rst_n) $rose(
       trace_clear
   ) |-> trace_clear [* 16] ##1 !trace_clear);
-  a_trace_first_write :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      trace_req && !sweep_busy |-> ##[1:21] trace_ack);
+  aoh_window_chk #(
+      .LAST(21),
+      .WHAT("txoh: first trace write not answered within 21 cycles")
+  ) a_trace_first_write (
+      .clk   (clk),
+      .enable(rst_n),
+      .start (trace_req && !sweep_busy),
+      .done  (trace_ack)
+  );
 
   // REI-L is taken once per frame and REI-P never during the sweep
   a_rei_l_pulse :

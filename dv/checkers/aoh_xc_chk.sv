@@ -81,8 +81,16 @@ module aoh_xc_chk
   assert property (@(posedge clk) disable iff (!rst_n) copy1 && round1 != 6'(ROUNDS - 1) |=> copy1)
   else $error("xc: copy stopped before round 47");
 
-  assert property (@(posedge clk) disable iff (!rst_n) copy_busy |-> ##[0:97] !copy_busy)
-  else $error("xc: copy busy for more than 97 cycles");
+  aoh_window_chk #(
+      .FIRST(0),
+      .LAST (97),
+      .WHAT ("xc: copy busy for more than 97 cycles")
+  ) u_copy_end (
+      .clk   (clk),
+      .enable(rst_n),
+      .start (copy_busy),
+      .done  (!copy_busy)
+  );
 
   // Register handshake
   assert property (@(posedge clk) disable iff (!rst_n) reg_ack |-> $past(reg_open))
@@ -91,8 +99,14 @@ module aoh_xc_chk
   assert property (@(posedge clk) disable iff (!rst_n) reg_ack |=> !reg_ack)
   else $error("xc: register answer longer than one cycle");
 
-  assert property (@(posedge clk) disable iff (!rst_n) reg_req && !reg_open |-> ##[1:64] reg_ack)
-  else $error("xc: register access not answered within 64 cycles");
+  aoh_window_chk #(
+      .WHAT("xc: register access not answered within 64 cycles")
+  ) u_reg_answer (
+      .clk   (clk),
+      .enable(rst_n),
+      .start (reg_req && !reg_open),
+      .done  (reg_ack)
+  );
 
 endmodule
 

@@ -1,3 +1,4 @@
+dv/checkers/aoh_window_chk.sv
 dv/checkers/aoh_afifo_chk.sv
 dv/checkers/aoh_alarm_chk.sv
 dv/checkers/aoh_bermon_chk.sv

@@ -15,6 +15,7 @@ rtl/es/aoh_es.sv
 rtl/ptrgen/aoh_ptrgen_pkg.sv
 rtl/ptrgen/aoh_ptrgen_lane.sv
 rtl/ptrgen/aoh_ptrgen.sv
+dv/checkers/aoh_window_chk.sv
 dv/checkers/aoh_afifo_chk.sv
 dv/checkers/aoh_rst_xing_chk.sv
 dv/checkers/aoh_es_chk.sv

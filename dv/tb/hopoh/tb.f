@@ -10,5 +10,6 @@ rtl/hopoh/aoh_hopoh_b3.sv
 rtl/hopoh/aoh_hopoh_lane.sv
 rtl/hopoh/aoh_hopoh_trace.sv
 rtl/hopoh/aoh_hopoh.sv
+dv/checkers/aoh_window_chk.sv
 dv/checkers/aoh_hopoh_chk.sv
 dv/tb/hopoh/tb_hopoh.sv

@@ -13,5 +13,6 @@ rtl/txoh/aoh_txoh_trace.sv
 rtl/txoh/aoh_txoh_path.sv
 rtl/txoh/aoh_txoh_line.sv
 rtl/txoh/aoh_txoh.sv
+dv/checkers/aoh_window_chk.sv
 dv/checkers/aoh_txoh_chk.sv
 dv/tb/txoh/tb_txoh.sv

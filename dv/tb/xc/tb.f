@@ -9,5 +9,6 @@ rtl/xc/aoh_xc_pkg.sv
 rtl/xc/aoh_xc_map.sv
 rtl/xc/aoh_xc_buf.sv
 rtl/xc/aoh_xc.sv
+dv/checkers/aoh_window_chk.sv
 dv/checkers/aoh_xc_chk.sv
 dv/tb/xc/tb_xc.sv
