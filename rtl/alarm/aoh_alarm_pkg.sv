@@ -3,8 +3,17 @@
 package aoh_alarm_pkg;
   import aoh_pkg::*;
 
+  // The VT record follows the port records in builds with the low-order processor
+`ifdef AOH_HAS_LO
+  localparam int VT_RECORDS = 1;
+`else
+  localparam int VT_RECORDS = 0;
+`endif
+
   localparam int SWEEP_SLOT_RECORDS = ROUNDS;
-  localparam int SWEEP_RECORDS = ROUNDS + PORTS;
+  localparam int SWEEP_PORT_END = ROUNDS + PORTS;
+  localparam int SWEEP_RECORDS = ROUNDS + PORTS + VT_RECORDS;
+  localparam int VT_RECORD = ROUNDS + PORTS;
   localparam int RECORD_INDEX_W = 6;
   localparam int REI_P_W = 4;
   localparam int REI_P_MAX = 8;
@@ -81,6 +90,45 @@ package aoh_alarm_pkg;
     logic [REI_L_ACC_W-1:0] rei_l;
     pass_bytes_t            pass;
   } port_record_t;
+
+  // VT flags, bit 0 first as in VT_STATE
+  typedef struct packed {
+    logic rfi;
+    logic rdi;
+    logic tim;
+    logic vc_ais;
+    logic plm;
+    logic uneq;
+    logic lom;
+    logic lop;
+    logic ais;
+  } vt_flags_t;
+
+  localparam int VT_BLOCK = 16;
+  localparam int VT_BLOCK_W = 7;
+  localparam int VT_REI_W = 2;
+
+  typedef logic [VT_BLOCK_W-1:0] vt_block_t;
+
+  typedef struct packed {
+    vt_flags_t flags;
+    slot_ca_t  ca;
+  } vt_entry_t;
+
+`ifdef AOH_HAS_LO
+  localparam int VT_FLAGS_W = $bits(vt_flags_t);
+  localparam int VT_BLOCKS = VTS / VT_BLOCK;
+
+  // A VT holds LOP-V and the server action until its first record
+  localparam slot_ca_t VT_CA_SERVER = '{ais: 1'b1, rdi: 1'b1, erdi: 3'b101};
+  localparam vt_entry_t VT_ENTRY_RESET = '{flags: '{lop: 1'b1, default: 1'b0}, ca: VT_CA_SERVER};
+`endif
+
+  typedef struct packed {
+    vt_block_t                         block;
+    vt_entry_t [VT_BLOCK-1:0]          entry;
+    logic [VT_BLOCK-1:0][VT_REI_W-1:0] rei;
+  } vt_record_t;
 
   localparam int PAYLOAD_W = LANES * $bits(lane_record_t);
 

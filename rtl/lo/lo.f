@@ -9,4 +9,5 @@ rtl/lo/aoh_lo_j2.sv
 rtl/lo/aoh_lo_tx_regs.sv
 rtl/lo/aoh_lo_tx.sv
 rtl/lo/aoh_lo.sv
-rtl/alarm/aoh_alarm_vt_stub.sv
+rtl/alarm/aoh_alarm_vt_rx.sv
+rtl/alarm/aoh_alarm_vt_tx.sv
