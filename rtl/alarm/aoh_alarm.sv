@@ -22,6 +22,8 @@ module aoh_alarm
            aoh_tx_stream_if.snk                          tx_tt,
            aoh_tx_ca_if.src                              ca,
            aoh_lo_drop_if.snk                            lo_drop,
+           aoh_vt_evt_if.snk                             vt_evt,
+           aoh_vt_ca_if.alarm                            vt_ca,
     output logic                  [         LANES*8-1:0] drop_data,
     output logic                  [           LANES-1:0] drop_spe,
     output logic                  [           LANES-1:0] drop_j1,
@@ -41,6 +43,9 @@ module aoh_alarm
   status_record_t tx_record;
   ca_enable_t ca_enable_tx;
   ca_enable_t ca_enable_rx;
+  logic [RECORD_INDEX_W-1:0] sweep_index;
+  logic sweep_phase;
+  vt_record_t vt_record;
 
   // Bring the action options into the receive domain
   aoh_sync #(
@@ -65,6 +70,9 @@ module aoh_alarm
       .rx          (rx),
       .lo_drop     (lo_drop),
       .ca_enable   (ca_enable_rx),
+      .vt_record   (vt_record),
+      .sweep_index (sweep_index),
+      .sweep_phase (sweep_phase),
       .record_valid(rx_record_valid),
       .record      (rx_record),
       .drop_data   (drop_data),
@@ -157,6 +165,51 @@ module aoh_alarm
       .sweep_seen      (sweep_seen)
   );
 
+  // Keep the VT records and answer the low-order transmit side
+  logic vt_hit;
+  logic [31:0] vt_read_value;
+  logic vt_pending;
+
+`ifdef AOH_HAS_LO
+  aoh_alarm_vt_rx u_vt_rx (
+      .clk        (rx_clk),
+      .rst_n      (rx_rst_n),
+      .vt_evt     (vt_evt),
+      .sweep_index(sweep_index),
+      .sweep_phase(sweep_phase),
+      .record     (vt_record)
+  );
+
+  aoh_alarm_vt_tx u_vt_tx (
+      .clk         (tx_clk),
+      .rst_n       (tx_rst_n),
+      .xrst_n      (tx_xrst_n),
+      .rx_lost     (rx_lost),
+      .sweep_seen  (sweep_seen),
+      .record_valid(!fifo_empty),
+      .record      (tx_record),
+      .vt_ca       (vt_ca),
+      .reg_req     (regs.req),
+      .reg_we      (regs.we),
+      .reg_addr    (regs.addr[REG_ADDR_W-1:2]),
+      .reg_wdata   (regs.wdata[VT_FLAGS_W-1:0]),
+      .reg_hit     (vt_hit),
+      .reg_rdata   (vt_read_value),
+      .pending     (vt_pending)
+  );
+`else
+  assign vt_record = '0;
+  assign vt_hit = 1'b0;
+  assign vt_read_value = '0;
+  assign vt_pending = 1'b0;
+  assign vt_ca.ca = '0;
+  assign vt_ca.rei = 1'b0;
+
+  logic unused_vt;
+  assign unused_vt = ^{vt_evt.valid, vt_evt.vt, vt_evt.evt, vt_ca.req, vt_ca.vt, vt_ca.take,
+                       sweep_index, sweep_phase};
+`endif
+
   aoh_alarm_group u_group (
       .cfg (cfg_tx),
       .slot(ca_slot),
@@ -192,6 +245,9 @@ module aoh_alarm
       .sel_sd          (sel_sd),
       .rx_lost         (rx_lost),
       .sweep_seen      (sweep_seen),
+      .vt_hit          (vt_hit),
+      .vt_read_value   (vt_read_value),
+      .vt_pending      (vt_pending),
       .irq             (irq)
   );
 

@@ -32,6 +32,9 @@ module aoh_alarm_regs
     input  logic            [    ROUNDS-1:0][     LANES-1:0] sel_sd,
     input  logic                                             rx_lost,
     input  logic                                             sweep_seen,
+    input  logic                                             vt_hit,
+    input  logic            [          31:0]                 vt_read_value,
+    input  logic                                             vt_pending,
     output logic                                             irq
 );
 
@@ -140,6 +143,7 @@ module aoh_alarm_regs
       read_value[0] = irq_enable;
     end else if (addr == IRQ_STATUS[15:2]) begin
       read_value[PORTS-1:0] = port_summary;
+      read_value[4] = vt_pending;
       read_value[8] = irq;
     end else if (addr == SLOT_MASK[15:2]) begin
       read_value[SLOT_FLAGS_W-1:0] = slot_mask;
@@ -171,6 +175,8 @@ module aoh_alarm_regs
       read_value[22:21] = read_slot_sfsd;
     end else if (in_slot_event) begin
       read_value[SLOT_FLAGS_W-1:0] = read_slot_event;
+    end else if (vt_hit) begin
+      read_value = vt_read_value;
     end
   end
 
@@ -187,7 +193,7 @@ module aoh_alarm_regs
     if (!rst_n) begin
       irq <= 1'b0;
     end else begin
-      irq <= irq_enable && (|port_summary);
+      irq <= irq_enable && ((|port_summary) || vt_pending);
     end
   end
 

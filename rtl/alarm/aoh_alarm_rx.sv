@@ -15,6 +15,9 @@ module aoh_alarm_rx
            aoh_rx_stream_if.snk                          rx,
            aoh_lo_drop_if.snk                            lo_drop,
     input  ca_enable_t                                   ca_enable,
+    input  vt_record_t                                   vt_record,
+    output logic                  [  RECORD_INDEX_W-1:0] sweep_index,
+    output logic                                         sweep_phase,
     output logic                                         record_valid,
     output status_record_t                               record,
     output logic                  [         LANES*8-1:0] drop_data,
@@ -62,13 +65,12 @@ module aoh_alarm_rx
   head_state_t [LANES-1:0] own_now;
   logic [ROUNDS-1:0] ais_table[LANES];
 
-  logic [RECORD_INDEX_W-1:0] sweep_index;
-  logic sweep_phase;
   logic clearing;
   round_t sweep_round;
   logic slot_read;
   logic slot_send;
   logic port_send;
+  logic vt_send;
   port_t send_port;
 
   // Step the sweep, clearing the tables in the first sweep after reset
@@ -91,10 +93,12 @@ module aoh_alarm_rx
   end
 
   assign sweep_round = round_t'(sweep_index);
-  assign slot_read   = !sweep_phase && (sweep_index < RECORD_INDEX_W'(SWEEP_SLOT_RECORDS));
-  assign slot_send   = sweep_phase && (sweep_index < RECORD_INDEX_W'(SWEEP_SLOT_RECORDS));
-  assign port_send   = sweep_phase && (sweep_index >= RECORD_INDEX_W'(SWEEP_SLOT_RECORDS));
-  assign send_port   = port_t'(sweep_index - RECORD_INDEX_W'(SWEEP_SLOT_RECORDS));
+  assign slot_read = !sweep_phase && (sweep_index < RECORD_INDEX_W'(SWEEP_SLOT_RECORDS));
+  assign slot_send = sweep_phase && (sweep_index < RECORD_INDEX_W'(SWEEP_SLOT_RECORDS));
+  assign port_send   = sweep_phase && (sweep_index >= RECORD_INDEX_W'(SWEEP_SLOT_RECORDS)) &&
+      (sweep_index < RECORD_INDEX_W'(SWEEP_PORT_END));
+  assign vt_send = sweep_phase && (VT_RECORDS != 0) && (sweep_index == RECORD_INDEX_W'(VT_RECORD));
+  assign send_port = port_t'(sweep_index - RECORD_INDEX_W'(SWEEP_SLOT_RECORDS));
 
   // Register the port state
   logic [PORTS-1:0] port_fail;
@@ -403,7 +407,7 @@ module aoh_alarm_rx
     if (!rst_n || !xrst_n) begin
       record_valid <= 1'b0;
     end else begin
-      record_valid <= (slot_send || port_send) && !clearing;
+      record_valid <= (slot_send || port_send || vt_send) && !clearing;
     end
   end
 
@@ -412,6 +416,8 @@ module aoh_alarm_rx
       record <= '{index: sweep_index, payload: slot_payload};
     end else if (port_send) begin
       record <= '{index: sweep_index, payload: PAYLOAD_W'(port_payload)};
+    end else if (vt_send) begin
+      record <= '{index: sweep_index, payload: PAYLOAD_W'(vt_record)};
     end
   end
 

@@ -55,7 +55,7 @@ module aoh_alarm_tx
   assign port_record = port_record_t'(record.payload[$bits(port_record_t)-1:0]);
   assign slot_write = record_valid && (record.index < RECORD_INDEX_W'(SWEEP_SLOT_RECORDS));
   assign port_write = record_valid && (record.index >= RECORD_INDEX_W'(SWEEP_SLOT_RECORDS)) &&
-      (record.index <= LAST_RECORD);
+      (record.index < RECORD_INDEX_W'(SWEEP_PORT_END));
   assign write_round = round_t'(record.index);
   assign write_port = port_t'(record.index - RECORD_INDEX_W'(SWEEP_SLOT_RECORDS));
 

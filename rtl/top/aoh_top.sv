@@ -105,6 +105,8 @@ module aoh_top
   aoh_h4_if h4 ();
   aoh_lo_drop_if lo_drop ();
   aoh_lo_add_if lo_add ();
+  aoh_vt_evt_if vt_evt ();
+  aoh_vt_ca_if vt_ca ();
 
   // Register regions
   aoh_reg_if reg_alarm ();
@@ -244,9 +246,6 @@ module aoh_top
 
   // Low-order processor
 `ifdef AOH_HAS_LO
-  aoh_vt_evt_if vt_evt ();
-  aoh_vt_ca_if vt_ca ();
-
   aoh_lo u_lo (
       .rx_clk  (rx_clk),
       .rx_rst_n(rx_rst_n),
@@ -263,11 +262,6 @@ module aoh_top
       .add     (lo_add),
       .vt_ca   (vt_ca)
   );
-
-  aoh_alarm_vt_stub u_alarm_vt (
-      .vt_evt(vt_evt),
-      .vt_ca (vt_ca)
-  );
 `else
   aoh_reg_absent u_lo_absent (.regs(reg_lo));
   aoh_reg_absent u_lo_tx_absent (.regs(reg_lo_tx));
@@ -280,6 +274,12 @@ module aoh_top
   assign lo_add.req_v5 = '0;
   assign lo_add.own = '0;
   assign lo_add.data = '0;
+  assign vt_evt.valid = 1'b0;
+  assign vt_evt.vt = '0;
+  assign vt_evt.evt = '0;
+  assign vt_ca.req = 1'b0;
+  assign vt_ca.vt = '0;
+  assign vt_ca.take = 1'b0;
 `endif
 
   // Elastic stores
@@ -369,6 +369,8 @@ module aoh_top
       .sfsd      (sfsd),
       .rx        (s_ptr),
       .lo_drop   (lo_drop),
+      .vt_evt    (vt_evt),
+      .vt_ca     (vt_ca),
       .tx_tt     (t_gen),
       .ca        (tx_ca),
       .drop_data (drop_data),
