@@ -2,6 +2,7 @@
 
 module aoh_alarm_chk
   import aoh_pkg::*;
+  import aoh_alarm_pkg::SWEEP_RECORDS;
 (
     input logic                   rx_clk,
     input logic                   rx_rst_n,
@@ -31,8 +32,6 @@ module aoh_alarm_chk
   // Start checking a crossing once its reset has been seen, because the crossing resets are flops
   bit rx_xing_seen = 1'b0;
   always_ff @(posedge rx_clk) if (!rx_xrst_n) rx_xing_seen <= 1'b1;
-
-  localparam int SWEEP_RECORDS = 52;
 
   // The channel is read faster than it is written
   assert property (@(posedge rx_clk) disable iff (!rx_xrst_n || !rx_xing_seen) record_valid |-> !fifo_full)
