@@ -8,10 +8,10 @@ module tb_alarm;
   localparam int TX_FS_PERIOD = 700;
   localparam int TAKE_WINDOW = 480;
   localparam int SETTLE_RX = 260;
-  localparam int LATENCY_RX = 108;
+  localparam int LATENCY_RX = 110;
   localparam int LATENCY_TX = 5;
-  localparam int LAST_RECORD = 51;
-  localparam int SEL_LATENCY_RX = 216;
+  localparam int LAST_RECORD = 52;
+  localparam int SEL_LATENCY_RX = 220;
   localparam int SEL_LATENCY_TX = 8;
 
   // Clocks, offset in frequency and phase
@@ -56,9 +56,12 @@ module tb_alarm;
   aoh_rx_stream_if rx ();
   aoh_lo_drop_if lo_drop ();
 
-  // No low-order marks
+  // Low-order AIS-V marks from the test, no V5 marks
+  logic [LANES-1:0] lo_ais = '0;
   assign lo_drop.v5  = '0;
-  assign lo_drop.ais = '0;
+  assign lo_drop.ais = lo_ais;
+  aoh_vt_evt_if vt_evt ();
+  aoh_vt_ca_if vt_ca ();
   aoh_tx_stream_if tx_tt ();
   aoh_tx_ca_if ca ();
   aoh_sfsd_if sfsd ();
@@ -88,6 +91,8 @@ module tb_alarm;
       .sfsd      (sfsd),
       .rx        (rx),
       .lo_drop   (lo_drop),
+      .vt_evt    (vt_evt),
+      .vt_ca     (vt_ca),
       .tx_tt     (tx_tt),
       .ca        (ca),
       .drop_data (drop_data),
@@ -291,6 +296,7 @@ module tb_alarm;
   logic [LANES-1:0] last_v5;
   logic [QUARTERS-1:0] last_hold;
   bit last_checking;
+  logic [LANES-1:0] last_lo_ais;
 
   always @(posedge rx_clk) begin
     if (last_checking && drop_checking) begin
@@ -301,7 +307,7 @@ module tb_alarm;
         bit quiet;
         slot  = 16 * int'(last_qt[l/4].round) + l;
         port  = lane_port_of(l);
-        ais   = expected_ca(slot) [4] || model_ptr[slot][0];
+        ais   = expected_ca(slot) [4] || model_ptr[slot][0] || last_lo_ais[l];
         quiet = last_hold[l/4] || port_lost(port);
         if (drop_ais[l] != ais)
           fail($sformatf("drop_ais lane %0d slot %0d is %0d", l, slot, drop_ais[l]));
@@ -321,6 +327,7 @@ module tb_alarm;
     last_j1 <= rx.j1;
     last_v5 <= rx.v5;
     last_hold <= rx.hold;
+    last_lo_ais <= lo_ais;
   end
 
   // Check that a watched group switches its drop AIS once and stays there
@@ -1532,6 +1539,8 @@ module tb_alarm;
     compare_all("after transmit reset");
   endtask
 
+`include "vt_tests.svh"
+
   // Watchdog
   int watchdog_limit;
 
@@ -1573,6 +1582,10 @@ module tb_alarm;
     model_ptr = {SLOTS{PTR_AFTER_RESET}};
     model_poh = '0;
     model_port = '0;
+    for (int v = 0; v < VTS; v++) begin
+      model_vt_flags[v] = 9'h002;
+      model_vt_ca[v] = VT_SERVER;
+    end
     model_sf = '0;
     model_sd = '0;
     model_line_sf = '0;
@@ -1623,6 +1636,12 @@ module tb_alarm;
     ca.rei_p_take = '0;
     ca.rei_p_round = '0;
     ca.rei_l_take = '0;
+    vt_evt.valid = 1'b0;
+    vt_evt.vt = '0;
+    vt_evt.evt = '0;
+    vt_ca.req = 1'b0;
+    vt_ca.vt = '0;
+    vt_ca.take = 1'b0;
     regs.req = 1'b0;
     regs.we = 1'b0;
     regs.addr = '0;
@@ -1662,6 +1681,28 @@ module tb_alarm;
         test_tx_reset(40);
         test_tx_reset(1);
       end
+      "vt_state": begin
+        wait_vt_cycle();
+        test_vt_state(3);
+      end
+      "vt_latency": begin
+        wait_vt_cycle();
+        test_vt_latency(12);
+      end
+      "vt_rei": begin
+        wait_vt_cycle();
+        test_vt_rei(3);
+        test_vt_rei_sat();
+      end
+      "vt_events": begin
+        wait_vt_cycle();
+        test_vt_events(3);
+      end
+      "vt_reset": begin
+        wait_vt_cycle();
+        test_vt_reset();
+      end
+      "lom": test_lom(6);
       default: fail($sformatf("unknown test %s", test));
     endcase
 
