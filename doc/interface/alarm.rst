@@ -55,6 +55,14 @@ Ports
      - ``snk``
      - VT marks of the low-order processor for the word on ``rx``. Zero in
        ``BUILD=nolo``.
+   * - ``vt_evt``
+     - ``snk``
+     - VT records of the low-order processor (``rx_clk``). Unused in
+       ``BUILD=nolo``.
+   * - ``vt_ca``
+     - ``alarm``
+     - Actions and REI-V of the VTs for the low-order transmit side
+       (``tx_clk``). Answers zero in ``BUILD=nolo``.
    * - ``tx_tt``
      - ``snk``
      - Transmit stream. Only ``tt.fs`` is used.
@@ -168,8 +176,16 @@ On SONET ports the ERDI-P code is the highest of server, connectivity and payloa
 that applies, and ``001`` when none does. The action record of a slot is
 ``{ais, rdi, erdi[2:0]}``. ``erdi`` is the value for G1 bits 5 to 7 and ``rdi``
 is G1 bit 5. On SDH ports ``erdi`` is ``{rdi, 2'b00}``, and on SONET ports
-``rdi`` is ``erdi[2]``. LOM needs no action at this level, because the VT group
-is not in this build.
+``rdi`` is ``erdi[2]``.
+
+LOM has no action on the high-order path. In the behavior table (H4 row) its
+only consequent action is AIS for the VTs (TU-11 and TU-12) of the slot, and
+aoh_lo takes it for the slots of its receive lane (lo section, "Consequent
+actions and drop bus"). While the SPE of a slot shows LOM, every VT byte of the
+slot (on SDH every VT byte of the VC-4) is AIS-V on the drop bus, and the record
+of each VT carries LOM with the action of the LOM row, so its transmit VT sends
+RDI-V and the ERDI-V server code. Slots outside the low-order lane have no VT
+structure in the block, so LOM there gives no action.
 
 Drop bus
 ^^^^^^^^
@@ -183,8 +199,8 @@ word. ``drop_spe``, ``drop_j1`` and ``drop_v5`` are the stream's flags, with
 ``lo_drop.v5`` added to ``drop_v5``, and are zero while the lane's port is held
 or lost.
 
-After a receive reset the first sweep (104 cycles) clears the receive tables and
-sends no records. During that sweep the drop marks are zero and only the port
+After a receive reset the first sweep (104 cycles, or 106 with aoh_lo) clears the
+receive tables and sends no records. During that sweep the drop marks are zero and only the port
 term can force all ones. The sweep leaves every slot in LOP-P, which is the state
 the pointer interpreter reports after its own reset, so every through slot sends
 AIS-P until the slot's first pointer record shows it in frame.
@@ -196,9 +212,10 @@ Status channel
 ^^^^^^^^^^^^^^
 
 The receive side sweeps the slots in round order, one round of 16 slots every
-two ``rx_clk`` cycles, then sends one record per port. A sweep is 52 records
-and takes 104 ``rx_clk`` cycles. Record numbers 52 to 63 are kept free for a VT
-group. Each record goes through an asynchronous FIFO of 8 entries and is
+two ``rx_clk`` cycles, then sends one record per port. In builds with aoh_lo a
+VT record follows as record 52 (lo section, "Alarm unit"). A sweep is 52 records
+in 104 ``rx_clk`` cycles in ``BUILD=nolo``, and 53 records in 106 cycles with
+aoh_lo. Each record goes through an asynchronous FIFO of 8 entries and is
 written into the transmit tables in the cycle it leaves the FIFO.
 
 .. list-table:: Status records
@@ -214,20 +231,23 @@ written into the transmit tables in the cycle it leaves the FIFO.
    * - ``48 + p``
      - Port ``p``: the port defect flags (bits 0 to 5 of ``PORT_STATE``), RDI-L,
        SF and SD of the port, the REI-L count, and the E1, F1 and E2 bytes.
+   * - 52
+     - With aoh_lo only. VT block ``b``: the flags, action and REI-V count of
+       VTs ``16b`` to ``16b + 15``, ``b`` going round 0 to 83.
 
 The server defect, SF and SD of a group are read once, when its head is swept,
 and every member's record carries the head's values, as for the action record. SF and SD add no
-record to the sweep, so records 52 to 63 and every second ``rx_clk`` cycle stay
-free for the VT group.
+record to the sweep.
 
 A REI count is sent in the record of its slot or port and the receive count is
 cleared, so every count crosses once. A count added in the cycle in which it is
 sent stays for the next sweep.
 
 The status latency is the time from a record or a line state at the inputs of
-``aoh_alarm`` to the new action at ``ca.ca`` or ``ca.rdi_l``. It is at most 108
-``rx_clk`` cycles plus 5 ``tx_clk`` cycles, which is about 0.36 µs (the
-testbench measured 0.357 µs at worst). The bound holds for every slot of a
+``aoh_alarm`` to the new action at ``ca.ca`` or ``ca.rdi_l``. It is at most 110
+``rx_clk`` cycles plus 5 ``tx_clk`` cycles with aoh_lo and 108 ``rx_clk`` cycles
+plus 5 ``tx_clk`` cycles without it, which is about 0.37 µs (the alarm unit test
+``latency``, built with aoh_lo, measured 0.360 µs at worst). The bound holds for every slot of a
 group, whichever slot of the group the record belongs to. This is far inside the
 125 µs (SONET) and 250 µs (SDH) bound of the behavior table. A write to
 ``CA_ENABLE`` takes effect within the status latency plus 3 ``rx_clk`` cycles,
@@ -308,7 +328,9 @@ sees the conditions of one sweep, with the same values on every slot of a group.
 
 The selector latency is the time from a pointer record, a path record, a line
 state or a change of ``sfsd`` at the inputs of ``aoh_alarm`` to the staging set.
-It is at most 216 ``rx_clk`` cycles plus 8 ``tx_clk`` cycles (about 0.72 µs).
+It is at most 220 ``rx_clk`` cycles plus 8 ``tx_clk`` cycles with aoh_lo, whose VT
+record ends the sweep, and 216 ``rx_clk`` cycles plus 8 ``tx_clk`` cycles without
+it (about 0.73 µs).
 A condition that reaches the staging set before a transmit frame start is in
 the snapshot of that frame. After a reset the snapshot is all zero until the
 first transmit frame start, and SF is 1 on every slot while ``rx_lost`` is high
@@ -317,7 +339,8 @@ at the frame start.
 Interrupts
 ^^^^^^^^^^
 
-Every slot has nine defect flags and every port seven. A sticky event bit is set
+Every slot has nine defect flags and every port seven, and the VT events are
+described in the lo section ("Alarm unit"). A sticky event bit is set
 when its flag changes in either direction, compared between two records of a
 slot or port. Nothing is set by the records of the first sweep after a reset.
 The ``RX_LOST`` event of every port is set when ``rx_lost`` rises. A set and a
@@ -326,7 +349,8 @@ write of 1 in the same cycle leave the bit set.
 A slot or port event counts when its bit in ``SLOT_MASK`` or ``PORT_MASK`` is
 1. A port's summary is set when one of its port events or an event of a slot in
 its lanes counts. ``irq`` is high when ``IRQ_CTRL.EN`` is 1 and any port
-summary is set, and follows the event bits within 4 ``tx_clk`` cycles. Event
+summary or the VT summary (``IRQ_STATUS[4]``) is set, and follows the event bits
+within 4 ``tx_clk`` cycles. Event
 bits are cleared only by a transmit reset.
 
 Registers (region 1)
@@ -350,7 +374,8 @@ Registers (region 1)
      - ``IRQ_STATUS``
      - RO
      - 0
-     - ``[3:0]`` port summaries. ``[8]`` the ``irq`` output.
+     - ``[3:0]`` port summaries. ``[4]`` VT summary, a VT event counts.
+       ``[8]`` the ``irq`` output.
    * - ``0x0008``
      - ``SLOT_MASK``
      - RW
@@ -429,4 +454,6 @@ Registers (region 1)
      - ``[8:0]``, one sticky bit per flag of ``SLOT_STATE``.
 
 Slot and port state read as undefined until the first complete sweep after a
-reset (``STATUS[1]``).
+reset (``STATUS[1]``). ``VT_MASK`` (``0x001C``), ``VT_SUMMARY`` (``0x0300``),
+``VT_STATE`` (``0x4000``) and ``VT_EVENT`` (``0x6000``) are given in the lo
+section ("Alarm unit").

@@ -407,24 +407,38 @@ Alarm unit
 ^^^^^^^^^^
 
 With the unit in the build, aoh_alarm keeps the latest record of every VT. Each
-record replaces the nine VT flags of ``VT_STATE`` and adds 1 to the VT's
-REI-V count when ``bip2_errors`` is not 0 (saturating at 3). The status channel
-carries one VT record per sweep as record number 52, holding VTs ``16b`` to
-``16b + 15`` for block ``b``, with ``b`` going round 0 to 83. A sweep is then
-53 records and 106 ``rx_clk`` cycles, the status latency of slots becomes 110
-``rx_clk`` cycles plus 5 ``tx_clk`` cycles, and every VT crosses within 8,904
-``rx_clk`` cycles plus 5 ``tx_clk`` cycles (about 29 µs).
+record replaces the nine VT flags of ``VT_STATE`` and the VT's action, and adds
+1 to the VT's REI-V count when ``bip2_errors`` is not 0 (saturating at 3). The
+status channel carries one VT record per sweep as record number 52, holding the
+flags, action and REI-V count of VTs ``16b`` to ``16b + 15`` for block ``b``,
+with ``b`` going round 0 to 83. The receive side reads the 16 VTs of the block
+in the 16 cycles before the last port record, and a REI-V count is cleared when
+it is sent, except a count added in the cycle in which it is sent. A sweep is
+then 53 records and 106 ``rx_clk`` cycles, and the status latency of slots is
+110 ``rx_clk`` cycles plus 5 ``tx_clk`` cycles. A record reaches ``vt_ca`` and
+``VT_STATE`` within 8,925 ``rx_clk`` cycles plus 8 ``tx_clk`` cycles (about
+29 µs).
 
-On ``vt_ca`` the transmit side answers ``req`` with ``vt`` in the next cycle:
-``ca`` is the VT's latest action (all VTs send the server code while
-``rx_lost`` of the receive lane's port is high), and ``rei`` is 1 when ``take``
-was high and the VT's REI-V count was not 0. A take clears the count and the
-excess is dropped, as for REI-P.
+After a receive reset the receive table is cleared in 1,344 cycles, and after
+either reset the transmit table is cleared in 84 cycles. A cleared VT has
+LOP-V and the server action (``{1, 1, 101}``) until its first record has
+crossed. The first record of each block after a reset sets no event bit.
 
-A VT's event bit is set when one of its flags changes between two records.
-``VT_MASK`` selects the flags that count, ``VT_SUMMARY`` shows the VTs with a
-counting event and ``IRQ_STATUS[4]`` is set when any VT event counts, which
-drives ``irq`` like a port summary.
+On ``vt_ca`` the transmit side answers ``req`` with ``vt`` in the next cycle.
+``ca`` is the VT's latest action, and every VT sends the server code
+``{1, 1, 101}`` while ``rx_lost`` is high. ``rei`` is 1 when ``take`` was high,
+``rx_lost`` was low and the VT's REI-V count was not 0. A take clears the count
+and the excess is dropped, as for REI-P. A count that arrives in the cycle of
+the take is kept for the next take.
+
+A VT's event bit is set when one of its flags differs between two crossings of
+its record, and a write of 1 clears it. A set and a write of 1 in the same cycle
+leave the bit set. ``VT_MASK`` selects the flags that count, ``VT_SUMMARY``
+shows the VTs with a counting event and ``IRQ_STATUS[4]`` is set when any VT
+event counts. It drives ``irq`` like a port summary, within 4 ``tx_clk``
+cycles of the event bit. A register read of ``VT_STATE`` is answered in the
+same two cycles as the other registers of region 1, and delays the table
+update of a crossing record by one cycle.
 
 .. list-table:: VT registers of region 1
    :header-rows: 1
@@ -438,7 +452,7 @@ drives ``irq`` like a port summary.
      - ``VT_MASK``
      - RW
      - ``[8:0]``, one bit per VT flag. Reset 0.
-   * - ``0x0200 + 4w``
+   * - ``0x0300 + 4w``
      - ``VT_SUMMARY[w]``
      - RO
      - ``w`` = 0 to 41. Bit ``b`` is set when VT ``32w + b`` has a counting
@@ -453,6 +467,9 @@ drives ``irq`` like a port summary.
      - ``VT_EVENT[v]``
      - W1C
      - ``[8:0]``, one sticky bit per flag of ``VT_STATE``.
+
+``VT_STATE`` and ``VT_EVENT`` above VT 1,343 read as zero. Without the unit in
+the build, the four registers read as zero and record 52 is not sent.
 
 Performance monitoring
 ^^^^^^^^^^^^^^^^^^^^^^

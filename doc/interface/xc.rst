@@ -233,13 +233,14 @@ reaches the inputs of ``aoh_alarm``:
   the record that completes the integrator's window.
 
 The alarm unit puts the condition into its staging set within the selector
-latency of at most 216 ``rx_clk`` plus 8 ``tx_clk`` cycles. The first output
+latency of at most 220 ``rx_clk`` plus 8 ``tx_clk`` cycles (216 in ``BUILD=nolo``).
+The first output
 frame taken from the new source is the one whose ``in.tt.fs`` sample (48
 cycles before its ``out.tt.fs``) comes after that, plus ``HOLD_OFF`` frames.
 With ``HOLD_OFF`` = 0 the switch therefore takes effect at the first output
 frame boundary that is at least the selector latency plus 48 ``tx_clk`` cycles
 after the declaration, which is at most one frame (38,880 ``tx_clk`` cycles)
-plus 216 ``rx_clk`` and 56 ``tx_clk`` cycles after it. The clearing of a
+plus 220 ``rx_clk`` and 56 ``tx_clk`` cycles after it. The clearing of a
 condition reaches the selector in the same time, and WTR counts from the first
 frame that sees both sources OK.
 

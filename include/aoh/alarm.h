@@ -19,6 +19,7 @@
 #define AOH_ALARM_SLOT_EVENT(s)  (0x2000u + 4u * (s))
 
 #define AOH_ALARM_IRQ_CTRL_EN    (1u << 0)
+#define AOH_ALARM_IRQ_STATUS_VT  (1u << 4)
 #define AOH_ALARM_IRQ_STATUS_IRQ (1u << 8)
 
 #define AOH_ALARM_STATUS_RX_LOST    (1u << 0)
