@@ -16,8 +16,9 @@ constexpr double kPeriodNs = 3.215;
 constexpr double kFrameNs = 125000.0;
 constexpr double kRowNs = aoh::kCyclesPerRow * kPeriodNs;
 
-// Selector latency bound, 216 rx_clk and 8 tx_clk cycles
-constexpr double kLatencyNs = 224 * kPeriodNs;
+// Selector latency bound, 220 rx_clk and 8 tx_clk cycles with the VT record of the
+// low-order build, which also covers the 216 rx_clk cycles of the other builds
+constexpr double kLatencyNs = 228 * kPeriodNs;
 
 // The line frame starts 51 cycles (transmit overhead) after out.tt.fs, and the
 // snapshot is latched 48 cycles before that. The top adds a few cycles more,
