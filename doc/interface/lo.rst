@@ -363,7 +363,12 @@ the byte to all ones, for every byte of a VT (V bytes included) whose latest
 action has AIS-V set, and for every byte of a VT whose SPE shows LOM.
 ``drop.v5[l]`` is high on the V5 byte of every VT in NORM without either. Both
 are zero outside the selected lane, while the lane is not processed, and on
-bytes of no VT. A new action applies from the VT's next byte after its record,
+bytes of no VT. A slot's bytes belong to no VT until its first ``j1`` byte
+after a reset, a restart or a byte without its ``spe`` mark (Multiframe), because
+they cannot be placed. From that ``j1`` byte on, the VT bytes carry the AIS-V
+mark of their VT's action whether or not the slot's frame is valid, so after
+the clearing sweep every placed VT byte is marked until the VT's first
+record. A new action applies from the VT's next byte after its record,
 at most one SPE row (about 14 µs) after the declaration, inside the bounds of
 500 µs (SONET) and 1,000 µs (SDH). After the clearing sweep every VT has the
 AIS-V action of LOP-V until its first record.

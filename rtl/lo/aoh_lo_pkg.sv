@@ -141,6 +141,7 @@ package aoh_lo_pkg;
   // Position of a receive byte, from the position stage
   typedef struct packed {
     logic      valid;
+    logic      framed;
     round_t    round;
     vt_t       vt;
     vt_pos_t   pos;

@@ -28,6 +28,7 @@ module aoh_lo_rx_pos
 
   typedef struct packed {
     logic      valid;
+    logic      framed;
     round_t    round;
     vt_t       vt;
     vt_pos_t   pos;
@@ -38,6 +39,7 @@ module aoh_lo_rx_pos
   } predict_t;
 
   // Latest H4 record and SPE position of each round
+  logic      [ROUNDS-1:0] placed;
   logic      [ROUNDS-1:0] rec_seen;
   mf_frame_t [ROUNDS-1:0] rec_phase;
   logic      [ROUNDS-1:0] rec_lom;
@@ -92,7 +94,8 @@ module aoh_lo_rx_pos
     predict.frame = slot_mf[round_predict].frame;
     predict.lom = slot_mf[round_predict].lom;
     predict.held = spe_held[round_predict];
-    predict.valid = sel.active && slot_mf[round_predict].valid && (predict.pos.kind == VB_VT);
+    predict.valid = sel.active && placed[round_predict] && (predict.pos.kind == VB_VT);
+    predict.framed = slot_mf[round_predict].valid;
     if (sel.mapping == MAP_TU12) begin
       predict.vt = vt_t'({round_predict, 4'b0000}) + vt_t'({round_predict, 2'b00}) +
           vt_t'(round_predict) + vt_t'(predict.pos.index);
@@ -116,6 +119,7 @@ module aoh_lo_rx_pos
 
   always_comb begin
     ahead.valid = stage[0].valid;
+    ahead.framed = stage[0].framed;
     ahead.round = stage[0].round;
     ahead.vt = stage[0].vt;
     ahead.pos = stage[0].pos;
@@ -128,6 +132,7 @@ module aoh_lo_rx_pos
   // Confirm the prediction with the marks of the byte
   always_comb begin
     now.valid = last.valid && sel.active && spe_in && !j1_in && (last.round == round_in);
+    now.framed = last.framed;
     now.round = last.round;
     now.vt = last.vt;
     now.pos = last.pos;
@@ -140,12 +145,18 @@ module aoh_lo_rx_pos
   assign now_data = in.data[sel.lane];
 
   // Count the SPE bytes of the slot from its J1 byte
+  // A slot is placed from its first J1 byte, so its VT bytes carry the AIS-V marks of their
+  // actions before its multiframe is valid.
   always_ff @(posedge clk) begin
     if (!rst_n || restart) begin
       next_row <= '0;
       next_col <= '0;
+      placed   <= '0;
+    end else if (round_in < round_t'(ROUNDS) && marks_lost) begin
+      placed[round_in] <= 1'b0;
     end else if (spe_in && round_in < round_t'(ROUNDS)) begin
       if (j1_in) begin
+        placed[round_in]   <= 1'b1;
         next_row[round_in] <= '0;
         next_col[round_in] <= spe_col_t'(1);
       end else if (next_col[round_in] >= LAST_COL) begin

@@ -275,7 +275,7 @@ module aoh_lo_rx_ptr
     if (!rst_n || restart) begin
       n_valid <= 1'b0;
     end else begin
-      n_valid <= now.valid && at_byte.valid && !sweeping;
+      n_valid <= now.valid && now.framed && at_byte.valid && !sweeping;
     end
   end
 

@@ -643,8 +643,8 @@
     case (test_name)
       "smoke": test_smoke();
       "ais_restart": begin
-        ais_before_frame = 1;
         test_smoke();
+        expect_seen(unframed_ais_marks > 0, "AIS-V marks before the multiframe is valid");
       end
       "regs": test_regs();
       "ptr_move": test_ptr_move();
