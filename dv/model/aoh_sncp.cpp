@@ -149,8 +149,27 @@ void SncpModel::integrate_path(int head, int errors, double time_ns) {
   update(head, time_ns - kRecordSlackNs, time_ns + kRecordSlackNs);
 }
 
+// The path integrators start at the first accepted PM edge after a reset
+void SncpModel::pm_edge(double time_ns) {
+  if (pm_started_) return;
+  pm_started_ = true;
+  pm_start_ns_ = time_ns;
+}
+
+void SncpModel::pm_reset(double time_ns) {
+  pm_started_ = false;
+  for (int head = 0; head < aoh::kSlots; head++) {
+    if (members_[head].empty()) continue;
+    exc_[head] = Integrator{};
+    deg_[head] = Integrator{};
+    records_[head] = PathRecords{};
+    update(head, time_ns, time_ns + kRecordSlackNs);
+  }
+}
+
 void SncpModel::path_record(int head, int b3_errors, double time_ns) {
   if (head < 0 || head >= aoh::kSlots || members_[head].empty()) return;
+  if (!pm_started_ || time_ns < pm_start_ns_) return;
   catch_up(head, time_ns - kFrameNs / 2);
   integrate_path(head, b3_errors, time_ns);
 }
@@ -308,10 +327,11 @@ void SncpModel::head_pointer(int slot, int column, uint8_t value, uint64_t tx_cy
   const bool ndf = (value >> 4) == kNdfEnabled;
   const Entry& entry = bank_[active_][slot];
 
-  // Keep the candidates that agree with the NDF seen on the line
+  // Keep the candidates that agree with the NDF seen on the line. An all-ones H1
+  // passes the AIS of whichever source is taken, so it tells none of them apart.
   std::vector<Selector> kept;
   for (const Selector& state : pending.candidates) {
-    if ((output_source(state, entry) != pending.before) == ndf) kept.push_back(state);
+    if (value == 0xff || (output_source(state, entry) != pending.before) == ndf) kept.push_back(state);
   }
   pending_[slot] = Pending{};
   if (kept.empty()) {
@@ -335,9 +355,20 @@ void SncpModel::head_pointer(int slot, int column, uint8_t value, uint64_t tx_cy
   const int now = sources_[slot];
   if (now == pending.before) return;
 
-  // Measure the switch from the latest condition change of either source
+  // Measure a selector switch from the latest condition change of either source. A
+  // source change that the swap alone made is not a switch.
   switches_++;
   changed_at_[slot] = tx_cycle;
+  uint32_t switched_before = 0;
+  for (const Selector& state : pending.previous) switched_before = std::max(switched_before, state.switches);
+  if (chosen.switches <= switched_before) {
+    std::ostringstream text;
+    text << "output head " << slot << " moves from input " << pending.before << " to input " << sources_[slot]
+         << " by the swap at the line frame starting at tx cycle "
+         << frame_cycle_[aoh::lane_port(slot % 16, config_.mode)];
+    log_.push_back(text.str());
+    return;
+  }
   const int port = aoh::lane_port(slot % 16, config_.mode);
   const uint64_t fs_cycle = frame_cycle_[port] > kLineAfterFs ? frame_cycle_[port] - kLineAfterFs : 0;
   const double fs_ns = tx_ns(fs_cycle);

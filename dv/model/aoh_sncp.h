@@ -24,6 +24,8 @@ class SncpModel {
   void bermon_write(uint32_t offset, uint32_t data);
   void path_record(int head, int b3_errors, double time_ns);
   void pointer_state(int head, bool failed, double time_ns);
+  void pm_edge(double time_ns);
+  void pm_reset(double time_ns);
 
   // Transmit side
   void frame_start(int port, uint64_t tx_cycle);
@@ -142,6 +144,8 @@ class SncpModel {
   std::vector<Integrator> exc_;
   std::vector<Integrator> deg_;
   std::vector<PathRecords> records_;
+  bool pm_started_ = false;
+  double pm_start_ns_ = 0.0;
   uint32_t path_cfg_ = 0x7;
   uint32_t exc_window_ = 8, exc_set_ = 16, exc_clear_ = 6;
   uint32_t deg_window_ = 8000, deg_set_ = 25, deg_clear_ = 8;
