@@ -196,7 +196,8 @@ void load_scenario(const std::string& path, RunConfig& config) {
     static const char* known[] = {"ptr",  "spe_ppm", "c2",  "g1",       "uneq",     "b3",    "j1",   "j0",
                                   "ais_l", "rdi_l",  "k1",  "k2",       "s1",       "m1",    "m0",   "oof",
                                   "b1",   "b2",      "los", "slip",     "ber",      "rx_reset", "tx_reset",
-                                  "write", "read",   "pm",  "xc_swap",  "check",    "xc",    "bermon", "txoh"};
+                                  "write", "read",   "pm",  "xc_swap",  "check",    "xc",    "bermon", "txoh",
+                                  "ais_sweep"};
     bool found = false;
     for (const char* name : known) found = found || event.action == name;
     if (!found) throw std::runtime_error(path + ":" + std::to_string(line) + ": unknown action '" + event.action + "'");

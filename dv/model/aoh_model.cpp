@@ -158,9 +158,9 @@ struct Model::TransmitSink : PayloadSink {
       text << "transmit payload of slot " << slot << " from input " << source << " byte " << index << ": expected 0x" << std::hex
            << (want & 0xff) << (want & kJ1 ? " (J1)" : "") << ", seen 0x" << int(byte) << (j1 ? " (J1)" : "");
       if (byte == 0xff) {
-        // All ones can follow a defect whose receive frame is not closed yet
+        // All ones can follow a defect of the source whose receive frame is not closed yet
         const double now = model->tx_time(model->tx_cycle_);
-        model->early_onsets_.push_back({port, slot, now, now, model->tx_cycle_, false, text.str()});
+        model->early_onsets_.push_back({model->port_of(source), source, now, now, model->tx_cycle_, false, text.str()});
         return;
       }
       model->tx_mismatches_++;
@@ -240,6 +240,13 @@ Model::Model(const aoh::RunConfig& config) : config_(config) {
   rx_slot_flags_.assign(aoh::kSlots, kSlotLop);
   sncp_ = std::make_unique<SncpModel>(config);
   rx_slot_quiet_frames_.assign(aoh::kSlots, 0);
+
+  // Offsets that an AIS sweep must reach
+  for (const auto& event : config.events) {
+    if (event.action != "ais_sweep") continue;
+    sweep_first_ = std::stoi(event.args.at(0));
+    sweep_last_ = std::stoi(event.args.at(1));
+  }
 }
 
 Model::~Model() = default;
@@ -356,6 +363,7 @@ void Model::rx_reset(bool asserted) {
       port->reset();
     }
     for (auto& line : counters_) line.assign(aoh::kSlots + aoh::kPorts, CounterLine{});
+    sncp_->pm_reset(rx_time(rx_cycle_));
     for (int port = 0; port < config_.ports(); port++) {
       defects_.push_back({port, -1, "RX reset", true, rx_ports_[port]->frame_index(), rx_time(rx_cycle_)});
       declare_port(port, "RX reset", rx_time(rx_cycle_));
@@ -367,7 +375,12 @@ void Model::rx_reset(bool asserted) {
 
 void Model::dcc_rx(int, bool, uint8_t) {}
 
-void Model::pm_strobe(uint64_t) {}
+void Model::pm_strobe(uint64_t rx_cycle) {
+  // Take the edge through the two synchronizer flops, and not during the table clear after reset
+  constexpr uint64_t kClearCycles = 48;
+  if (rx_in_reset_ || rx_cycle < rx_reset_end_ + kClearCycles) return;
+  sncp_->pm_edge(rx_time(rx_cycle + 2));
+}
 
 void Model::tx_word(const uint8_t data[16]) {
   tx_cycle_++;
@@ -657,38 +670,56 @@ void Model::declare_slot(int port, int slot, const std::string& name, double tim
     worst_onset_ns_ = std::max(worst_onset_ns_, onset.first_ns - time_ns);
   }
 
-  // Judge the transmit H1 that may already have passed, because the frame record comes late
-  if (!watch_h1 || aoh::head_slot(slot, tx_ports_[port]->active()) != slot) return;
-  h1_watch_[slot].push_back({time_ns, 0});
-  if (last_h1_ns_[slot] > time_ns) transmit_h1(port, slot, last_h1_ns_[slot], last_h1_word_[slot], true);
+  // Watch the next H1 of every output head that carries the input. The declaration is
+  // taken at the slot's own H2, and an H1 that has already passed is judged now,
+  // because the frame record comes late.
+  if (!watch_h1 || aoh::head_slot(slot, rx_ports_[port]->active()) != slot) return;
+  const double declared_ns = time_ns + (slot / 16) * kPeriodNs / (1.0 + config_.ppm_rx * 1e-6);
+  for (int output = 0; output < aoh::kSlots; output++) {
+    const int output_port = port_of(output);
+    if (output_port >= config_.ports() || source_of(output) != slot || sncp_->local(output, tx_cycle_)) continue;
+    if (aoh::head_slot(output, tx_ports_[output_port]->active()) != output || !transmit_running(output_port)) continue;
+    h1_watch_[output].push_back({declared_ns, 0, slot});
+    if (last_h1_ns_[output] > declared_ns && last_h1_source_[output] == slot)
+      transmit_h1(output_port, output, last_h1_ns_[output], last_h1_word_[output], true);
+  }
 }
 
 void Model::transmit_pointer(int port, int slot, uint16_t word) {
   const double h1_ns = tx_time(tx_cycle_ - aoh::kRounds);
   last_h1_ns_[slot] = h1_ns;
   last_h1_word_[slot] = word;
-  if (!h1_watch_[slot].empty()) transmit_h1(port, slot, h1_ns, word, rx_expect_frames_[slot] > 0);
+  last_h1_source_[slot] = source_of(slot);
+  if (!h1_watch_[slot].empty()) transmit_h1(port, slot, h1_ns, word, false);
 }
 
-void Model::transmit_h1(int port, int slot, double h1_ns, uint16_t word, bool still) {
+void Model::transmit_h1(int port, int slot, double h1_ns, uint16_t word, bool late) {
   // All-ones H1H2 are due at the first H1 after the record arrives, and at the next one at the latest
   const bool ones = word == 0xffff;
-  const bool judged = still && !rx_in_reset_ && transmit_running(port);
+  const int source = late ? last_h1_source_[slot] : source_of(slot);
   auto& watches = h1_watch_[slot];
   for (auto it = watches.begin(); it != watches.end();) {
     if (it->declared_ns > h1_ns) {
       ++it;
       continue;
     }
+
+    // Expect nothing once the selector or the map has moved the output to another input
+    if (it->input != source || sncp_->local(slot, tx_cycle_)) {
+      it = watches.erase(it);
+      continue;
+    }
+    const bool still = late || rx_expect_frames_[it->input] > 0;
+    const bool judged = still && !rx_in_reset_ && transmit_running(port);
     const double gap = (h1_ns - it->declared_ns) / kPeriodNs;
-    if (it->frames == 0) h1_gaps_.push_back(static_cast<int>(std::lround(gap)));
+    if (it->frames == 0) h1_gaps_.push_back({static_cast<int>(std::lround(gap)), ones, port_of(it->input)});
     if ((it->frames > 0 || gap >= kH1H2LeadCycles) && judged) {
       h1_checked_++;
       if (!ones) {
         h1_missing_++;
         std::ostringstream text;
-        text << "transmit slot " << slot << " sent H1H2 0x" << std::hex << word << std::dec << " at tx cycle "
-             << tx_cycle_ << ", " << std::lround(gap) << " cycles after its AIS declaration";
+        text << "transmit slot " << slot << " (input " << it->input << ") sent H1H2 0x" << std::hex << word << std::dec
+             << " at tx cycle " << tx_cycle_ << ", " << std::lround(gap) << " cycles after its AIS declaration";
         fail(text.str());
       }
     }
@@ -716,13 +747,13 @@ void Model::ais_onset(int tx_port, int tx_slot) {
     actions_checked_++;
     const double frames = (now - action.declared_ns) / kFrameNs;
     worst_action_frames_ = std::max(worst_action_frames_, frames);
-    worst_onset_ns_ = std::max(worst_onset_ns_, tx_sinks_[port]->ones_start[slot] - action.declared_ns);
+    worst_onset_ns_ = std::max(worst_onset_ns_, tx_sinks_[tx_port]->ones_start[tx_slot] - action.declared_ns);
   }
   const bool passed_on = now - rx_ones_seen_ns_[slot] < 2 * kFrameNs && rx_ones_seen_ns_[slot] > 0.0;
   if (!expected && !passed_on && !rx_ports_[port]->ones_now(slot) && rx_slot_quiet_frames_[slot] >= 4 &&
       !rx_ports_[port]->oof() && !rx_los_[port] && rx_ports_[port]->in_frame()) {
     // The receive frame that declares a slot defect is closed only after the onset, so judge it then
-    early_onsets_.push_back({port, slot, now, tx_sinks_[port]->ones_start[slot], tx_cycle_, false, ""});
+    early_onsets_.push_back({port, slot, now, tx_sinks_[tx_port]->ones_start[tx_slot], tx_cycle_, false, ""});
   }
 }
 
@@ -1151,6 +1182,52 @@ void Model::finish() {
   }
 }
 
+// Offsets reached by the declarations of an AIS sweep, as ranges of cycles before the transmit H1
+void Model::sweep_report(std::ostream& out) {
+  if (sweep_first_ < 0) return;
+  const int width = sweep_last_ - sweep_first_ + 1;
+  std::vector<int> reached(width, 0);
+  int ones_from = -1, second_to = -1;
+  for (const H1Gap& gap : h1_gaps_) {
+    if (gap.cycles < sweep_first_ || gap.cycles > sweep_last_) continue;
+    reached[gap.cycles - sweep_first_]++;
+    if (gap.ones && (ones_from < 0 || gap.cycles < ones_from)) ones_from = gap.cycles;
+    if (!gap.ones) second_to = std::max(second_to, gap.cycles);
+  }
+  const auto ranges = [&](bool want) {
+    std::ostringstream text;
+    for (int k = 0; k < width;) {
+      if ((reached[k] > 0) != want) {
+        k++;
+        continue;
+      }
+      int end = k;
+      while (end + 1 < width && (reached[end + 1] > 0) == want) end++;
+      text << " " << sweep_first_ + k;
+      if (end > k) text << "-" << sweep_first_ + end;
+      k = end + 1;
+    }
+    return text.str();
+  };
+  const int count = static_cast<int>(std::count_if(reached.begin(), reached.end(), [](int n) { return n > 0; }));
+  out << "model: AIS sweep reached " << count << " of " << width << " offsets (" << sweep_first_ << " to "
+      << sweep_last_ << " cycles before the transmit H1):" << ranges(true) << std::endl;
+  out << "model: AIS sweep, all-ones H1H2 at the first H1 from " << ones_from << " cycles up, at the second H1 only up to "
+      << second_to << " cycles" << std::endl;
+  for (int port = 0; port < config_.ports(); port++) {
+    int lowest = -1, highest = -1, declarations = 0;
+    for (const H1Gap& gap : h1_gaps_) {
+      if (gap.port != port) continue;
+      declarations++;
+      if (lowest < 0 || gap.cycles < lowest) lowest = gap.cycles;
+      highest = std::max(highest, gap.cycles);
+    }
+    out << "model: AIS sweep, input port " << port << ": " << declarations << " declarations from " << lowest << " to "
+        << highest << " cycles before the transmit H1" << std::endl;
+  }
+  if (count < width) fail("AIS sweep missed the offsets" + ranges(false));
+}
+
 void Model::report(std::ostream& out) {
   finish();
   sncp_->report(out);
@@ -1225,14 +1302,15 @@ void Model::report(std::ostream& out) {
   out << std::endl;
   for (const auto& note : tx_b3_notes_) out << "model: " << note << std::endl;
   int near = 0;
-  for (int gap : h1_gaps_) near += gap < 400;
+  for (const H1Gap& gap : h1_gaps_) near += gap.cycles < 400;
   out << "model: slot AIS declarations before a transmit H1 " << h1_gaps_.size() << ", within 400 cycles " << near;
   if (!h1_gaps_.empty()) {
     out << ", gaps in cycles";
-    for (size_t i = 0; i < h1_gaps_.size() && i < 64; i++) out << " " << h1_gaps_[i];
+    for (size_t i = 0; i < h1_gaps_.size() && i < 64; i++) out << " " << h1_gaps_[i].cycles;
   }
   out << "; all-ones H1H2 checked " << h1_checked_ << ", missing " << h1_missing_ << "; first all-ones byte "
       << std::setprecision(3) << worst_onset_ns_ / 1000.0 << " us after declaration at worst" << std::endl;
+  sweep_report(out);
   out << "model: REI-L frames checked " << rei_checked_ << ", mismatches " << rei_mismatches_ << std::endl;
   out << "model: transmit justifications inc " << tx_inc_ << " dec " << tx_dec_ << "; " << stores_checked_
       << " heads tracked, " << dut_justifications_ << " sent against " << model_justifications_

@@ -86,7 +86,8 @@ class Model {
   void ais_onset(int port, int slot);
   void transmit_pointer(int port, int slot, uint16_t word);
   void judge_early_onsets(int port, double h2_ns);
-  void transmit_h1(int port, int slot, double h1_ns, uint16_t word, bool still);
+  void transmit_h1(int port, int slot, double h1_ns, uint16_t word, bool late);
+  void sweep_report(std::ostream& out);
   void check_actions(double now);
   void store_decision(int port, int slot);
   void configuration_write(uint32_t offset, uint32_t data);
@@ -181,15 +182,24 @@ class Model {
   };
   std::vector<EarlyOnset> early_onsets_;
 
-  // AIS declarations waiting for the slot's next transmit H1
+  // AIS declarations of an input waiting for the next H1 of each output head that carries it
   struct H1Watch {
     double declared_ns;
     int frames;
+    int input;
+  };
+  struct H1Gap {
+    int cycles;
+    bool ones;
+    int port;
   };
   std::vector<H1Watch> h1_watch_[aoh::kSlots];
   double last_h1_ns_[aoh::kSlots] = {};
   uint16_t last_h1_word_[aoh::kSlots] = {};
-  std::vector<int> h1_gaps_;
+  int last_h1_source_[aoh::kSlots] = {};
+  std::vector<H1Gap> h1_gaps_;
+  int sweep_first_ = -1;
+  int sweep_last_ = -1;
   uint64_t h1_checked_ = 0;
   uint64_t h1_missing_ = 0;
   double worst_onset_ns_ = 0.0;
