@@ -842,8 +842,11 @@ void Model::receive_frame(int port, const FrameRecord& record) {
                          : (raised & kSlotVcAis)  ? "VC-AIS"
                          : (raised & kSlotGroupC) ? "member LOP-C/AIS-C"
                                                   : "UNEQ-P";
-      defects_.push_back({port, slot, name, true, record.index, h2_ns});
-      declare_slot(port, slot, name, h2_ns, true);
+      // Label defects arrive with the path record after H4, which may lie in rows 0 to 2 of the next frame
+      const bool label = !(raised & (kSlotAis | kSlotLop | kSlotGroupC));
+      const double declared_ns = label && record.path_cycle[slot] ? rx_time(record.path_cycle[slot]) : h2_ns;
+      defects_.push_back({port, slot, name, true, record.index, declared_ns});
+      declare_slot(port, slot, name, declared_ns, true);
     }
     if ((before & ais_flags) && !(flags & ais_flags)) {
       const char* name = (before & kSlotAis)      ? "AIS-P"

@@ -331,6 +331,7 @@ void PortModel::frame_end() {
   record_.rei_p.assign(aoh::kSlots, 0);
   record_.erdi.assign(aoh::kSlots, 0);
   record_.offset.assign(aoh::kSlots, -1);
+  record_.path_cycle.assign(aoh::kSlots, 0);
   // A member in LOP-C or AIS-C gives its whole group the action of LOP-P
   std::vector<bool> group_c(n_, false);
   for (int p = 0; p < n_; p++) {
@@ -345,20 +346,15 @@ void PortModel::frame_end() {
     if (head.pointer.state() == PtrState::lop) flags |= kSlotLop;
     if (head_[p] != p && slot.ci.state() == CiState::ais) flags |= kSlotAisC;
     if (head_[p] != p && slot.ci.state() == CiState::lop) flags |= kSlotLopC;
-    if (head.c2_known && head.c2_accepted == 0x00) flags |= kSlotUneq;
-    if (head.c2_known && head.c2_accepted == 0xff) flags |= kSlotVcAis;
-    if (head.c2_known && config_.standard[port_] == aoh::Std::sonet && head.c2_accepted >= 0xe1 &&
-        head.c2_accepted <= 0xfc)
-      flags |= kSlotPdi;
-    if (head.rdi_p) flags |= kSlotRdiP;
-    if (head.lom) flags |= kSlotLom;
+    flags |= head.path_flags;
     if (head.flags & kSlotOnes) flags |= kSlotOnes;
     const int s = slot_[p];
     record_.slot_flags[s] = flags;
     record_.b3_errors[s] = slot.b3_errors;
     record_.rei_p[s] = slot.rei_p;
-    record_.erdi[s] = static_cast<int8_t>(head.erdi);
+    record_.erdi[s] = static_cast<int8_t>(head.path_erdi);
     record_.offset[s] = static_cast<int16_t>(head.pointer.offset());
+    record_.path_cycle[s] = head.path_cycle;
     slot.flags = 0;
     slot.b3_errors = 0;
     slot.rei_p = 0;
@@ -569,6 +565,19 @@ void PortModel::poh_byte(int position, uint8_t value, int row) {
       if (slot.h4_good >= 2) slot.lom = false;
     }
     slot.h4_expected = (phase + 1) & 3;
+
+    // Send the path record, which carries the label, RDI-P and LOM as they stand now
+    uint16_t flags = 0;
+    if (slot.c2_known && slot.c2_accepted == 0x00) flags |= kSlotUneq;
+    if (slot.c2_known && slot.c2_accepted == 0xff) flags |= kSlotVcAis;
+    if (slot.c2_known && config_.standard[port_] == aoh::Std::sonet && slot.c2_accepted >= 0xe1 &&
+        slot.c2_accepted <= 0xfc)
+      flags |= kSlotPdi;
+    if (slot.rdi_p) flags |= kSlotRdiP;
+    if (slot.lom) flags |= kSlotLom;
+    slot.path_flags = flags;
+    slot.path_erdi = slot.erdi;
+    slot.path_cycle = cycle_;
     return;
   }
 

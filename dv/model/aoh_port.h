@@ -52,6 +52,7 @@ struct FrameRecord {
   std::vector<int8_t> rei_p;
   std::vector<int8_t> erdi;
   std::vector<int16_t> offset;
+  std::vector<uint64_t> path_cycle;
 };
 
 // Counters that software reads, with the byte at which the block adds them
@@ -144,6 +145,11 @@ class PortModel {
     int erdi_count = 0;
     int erdi = 0;
     bool lom = false;
+
+    // Path record of a head as the block sends it after the H4 byte
+    uint16_t path_flags = 0;
+    int path_erdi = 0;
+    uint64_t path_cycle = 0;
 
     // Frame results
     uint16_t flags = 0;
