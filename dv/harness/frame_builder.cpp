@@ -208,6 +208,15 @@ uint16_t FrameBuilder::pointer_of(const Group& group, bool head) const {
   }
 }
 
+// Apply the I/D vote of the pointer interpreter to a new offset against the active one
+bool FrameBuilder::reads_as_justification(uint16_t from, uint16_t to) const {
+  const int flipped = (from ^ to) & 0x3FF;
+  const int i_bits = __builtin_popcount(flipped & kIBits);
+  const int d_bits = __builtin_popcount(flipped & kDBits);
+  if (config_.vote[port_] == Vote::majority) return (i_bits >= 3 && d_bits <= 2) || (d_bits >= 3 && i_bits <= 2);
+  return i_bits + 5 - d_bits >= 8 || d_bits + 5 - i_bits >= 8;
+}
+
 std::vector<FrameBuilder::Cut> FrameBuilder::take_cuts() {
   std::vector<Cut> cuts;
   cuts.swap(cuts_);
@@ -354,7 +363,9 @@ void FrameBuilder::build(uint64_t frame, const std::vector<ScenarioEvent>& event
         if (rank_of_[p] == 0 && group.forced && static_cast<int64_t>(group.force_period) == period &&
             group.force_unit == unit) {
           group.forced = false;
-          if (group.b != 0 && group.silent) cuts_.push_back({group.head, group.spe, group.b / group.size});
+          if (group.b != 0 && group.silent)
+            cuts_.push_back({group.head, group.spe, group.b / group.size,
+                             reads_as_justification(group.offset, group.action_value)});
           if (group.b != 0) {
             group.b3 = group.bip;
             group.bip = 0;

@@ -25,11 +25,13 @@ class FrameBuilder {
   size_t frame_bytes() const { return static_cast<size_t>(kRows) * kCols * sts_; }
   uint64_t justifications() const { return justifications_; }
 
-  // SPE of a group that a silent pointer jump cut short, and the unit at which the new one began
+  // SPE of a group that a silent pointer jump cut short, and the unit at which the new one began.
+  // A jump whose offset passes the port's I/D vote against the old one is taken as a justification.
   struct Cut {
     int head;
     uint32_t spe;
     int unit;
+    bool justification;
   };
   std::vector<Cut> take_cuts();
 
@@ -67,6 +69,7 @@ class FrameBuilder {
   void apply_event(const ScenarioEvent& event);
   void plan_pointers(uint64_t frame);
   uint16_t pointer_of(const Group& group, bool head) const;
+  bool reads_as_justification(uint16_t from, uint16_t to) const;
   uint8_t stream_byte(Group& group);
   uint8_t overhead_byte(uint64_t frame, int row, int col, int p);
   uint8_t flip_bits(uint8_t value, int count);

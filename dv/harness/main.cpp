@@ -35,6 +35,7 @@ constexpr double kNominalHz = 311.04e6;
 constexpr uint64_t kAttoseconds = 1000000000000000000ull;
 constexpr int kAddLatency = 4;
 constexpr int kResetCycles = 16;
+constexpr int kJumpSettleFrames = 7;
 
 uint64_t period_of(double ppm) {
   return static_cast<uint64_t>(std::llround(static_cast<double>(kAttoseconds) / (kNominalHz * (1.0 + ppm * 1e-6))));
@@ -257,9 +258,19 @@ void Harness::disturb_payload(const ScenarioEvent& event) {
 // A silent jump keeps the old framing at the receiver, so both trackers follow the
 // line order across it instead of restarting at the next J1
 void Harness::silent_jumps(int port) {
+  const uint64_t tx_frame = tx_monitor_.stats(port).frames;
   for (const auto& cut : serdes_.builder(port).take_cuts()) {
     for (int slot = 0; slot < kSlots; ++slot) {
       if (lane_port(slot % 16, config_.mode) != port || head_slot(slot, config_) != cut.head) continue;
+
+      // Skip a jump taken as a justification until the plan's quiet frames are over. The
+      // receiver then moves its framing by one byte before the new offset is accepted, which
+      // the line order does not show.
+      if (cut.justification) {
+        drop_monitor_.payload.disturb(slot, drop_monitor_.frames, kJumpSettleFrames, true);
+        tx_monitor_.payload.disturb(slot, tx_frame, kJumpSettleFrames + 1, true);
+        continue;
+      }
       drop_monitor_.payload.jump(slot, cut.spe, cut.unit);
       tx_monitor_.payload.jump(slot, cut.spe, cut.unit);
     }
