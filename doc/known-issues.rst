@@ -87,13 +87,6 @@ fails because the block differs from the specification.
        frame 17 and SPE length errors on drop slot 605 from frame 12, after
        the silent pointer jumps of the plan. Whether the trackers or the block
        are wrong was not examined.
-   * - Random run of seed 44 (1 × STS-768, SDH, 32 frames)
-     - The drop bus of slot 614 (STS-1, UNEQ-P from frame 8) carries 242
-       bytes without AIS at the start of receive frame 13, where the model
-       expects AIS for the whole frame because its frame 12 record already
-       carries UNEQ-P, and the slot's transmit H1H2 is not all ones 19,994
-       cycles after the declaration. The model takes UNEQ-P after H4, and the
-       frame to which it assigns that record is not settled.
    * - Random run of seed 45 (4 × STS-192, SDH, 48 frames)
      - The REI-P mismatch seen before the model's counter fix is gone. The
        model now reports 38 transmit payload bytes of slots 515 to 562 as all
@@ -234,9 +227,10 @@ Weaknesses
        because neither the model nor the transmit monitor follows the
        cross-connect map, so a swap to another source and the SNCP selector
        are not covered by random runs. The harness leaves payload bytes
-       after UNEQ-P to the model. The model takes path defects (UNEQ-P) after
-       H4 and pointer defects at the end of each receive frame, so its drop
-       check in the frame of a path defect can differ from the block.
+       after UNEQ-P to the model. The model takes label defects (UNEQ-P,
+       VC-AIS) from the path record after H4, which can fall in rows 0 to 2
+       of the next receive frame, and does not judge the drop bus of the
+       frame in which a defect is declared.
    * - CI time on two cores
      - About 95% of a top-level run is the simulator model of ``aoh_top``,
        which runs at about 2,800 to 3,200 receive cycles per CPU second
