@@ -288,7 +288,8 @@ The transmit side keeps, for every slot, the signal fail and signal degrade
 condition that the cross-connect's selector uses:
 
 * SF is the server defect of the slot's latest record (AIS-P, LOP-P, a
-  member's AIS-C or LOP-C, VC-AIS, or LOS, LOF and AIS-L of the port), or SF
+  member's AIS-C or LOP-C, VC-AIS, or the failure of the port, which includes
+  TIM-S of an SDH port while its ``SDH_TIM_S_AIS`` bit is set), or SF
   of the slot's group head (EXC of the path), or SF of the slot's port (EXC of
   the line), or ``rx_lost``. The all-ones pointer flag, UNEQ-P, TIM-P and PLM-P
   enter the AIS action but not SF, so a path with an all-ones pointer is sent

@@ -168,7 +168,8 @@ condition. Each source has one of three conditions, from worst to best:
      - Cause
    * - SF (2)
      - ``ca.sel_sf`` of the source slot is 1: AIS-P or LOP-P of the path (or
-       AIS-C and LOP-C of a member), VC-AIS, LOS, LOF or AIS-L of its port, EXC
+       AIS-C and LOP-C of a member), VC-AIS, a failure of its port (LOS, LOF,
+       AIS-L, or TIM-S where it gives AIS, alarm section), EXC
        of the path or the line (where ``aoh_bermon`` takes EXC into SF), or the
        receive domain lost.
    * - SD (1)
@@ -228,7 +229,7 @@ reaches the inputs of ``aoh_alarm``:
 
 * AIS-P and LOP-P (and AIS-C and LOP-C) with the pointer record of
   ``aoh_hoptr`` that first reports them (``ptr_evt.valid``),
-* LOS, LOF and AIS-L with the change of ``line_st``,
+* a port failure (LOS, LOF, AIS-L or TIM-S) with the change of ``line_st``,
 * EXC and DEG with the change of ``sfsd`` from ``aoh_bermon``, one cycle after
   the record that completes the integrator's window.
 
@@ -244,7 +245,10 @@ condition reaches the selector in the same time, and WTR counts from the first
 frame that sees both sources OK.
 
 At the line output the frame from the new source carries H1H2 with NDF and the
-new source's offset (``aoh_txoh``). Every SPE byte that the old source put
+new source's offset (``aoh_txoh``). A new source that sends AIS-P is an
+exception, because its all-ones H1H2 is passed unchanged and has no NDF. Its
+pointer then comes with NDF in the frame after its AIS-P ends, as for any end
+of AIS-P. Every SPE byte that the old source put
 into the output frames before the switch is sent once and in order. The SPE of
 the old source that is in progress at the boundary is cut there, and the bytes
 of the new source follow from the J1 that its NDF pointer names.
