@@ -110,15 +110,13 @@ fails because the block differs from the specification.
        the edge. The bermon unit test ``excdeg_stream`` shows EXC and DEG with
        the same settings after an edge.
    * - ``sncp_sf``
-     - After the selector fix of this landing (SF from the server defects,
-       alarm unit test ``sel_ones``) the run still fails. Output head 320
-       moves to its protect input 7.7 frames after the model expects, head
-       512 changes source without NDF, and heads 0 and 320 send normal H1H2
-       after the model's AIS declaration of their working input. The last
-       check does not follow the selection, so the model is wrong there. A
-       swap into SNCP mode was also seen to mark heads with NDF although their
-       source stays. The xc unit test ``sncp_entry`` repeats that swap and
-       sees no source change mark, and the cause was not found.
+     - The cross-connect follows the specification in this run, and the six
+       mismatches left are the model's AIS check of heads 0, 256 and 320,
+       which send normal H1H2 from their protect inputs after the AIS
+       declaration of their working inputs. That check does not follow the
+       SNCP selection. The NDF of heads 0, 256, 320 and 512 one frame after
+       the swap into SNCP mode is the start-up NDF that every slot of every
+       port sends in that frame, not a source change.
    * - ``sncp_group``
      - The only mismatches left after the selector fix are the STS-3c head 0
        sending normal H1H2 after the AIS declaration of its working input.
@@ -156,13 +154,14 @@ Weaknesses
        cycles, about 0.9 µs) after the declaration, not strictly within one
        frame. The unit tests measured the latency to the staging set (at most
        0.684 µs of the 0.72 µs bound). At the top level the model measures
-       every switch from the declaration span to the line frame, and the two
-       switches that fell where the model placed them took 0.44 and 0.82
-       frame (bound 1.007). The other switches came early, so
-       the bound is not established at the top level.
+       every selector switch from the declaration span to the line frame.
+       In ``sncp_sf`` (seed 41) the switches of heads 0 (AIS-P) and 256
+       (LOP-P) took 0.120 to 0.126 frame (bound 1.007). The worst case, a
+       declaration just after a snapshot, was not produced at the top level.
    * - Conditions of the SNCP selector
      - SF is taken from the server defects (AIS-P, LOP-P, AIS-C, LOP-C,
-       VC-AIS, and the port's LOS, LOF and AIS-L), EXC and ``rx_lost``, so
+       VC-AIS, and the port's LOS, LOF, AIS-L and TIM-S where it fails the
+       port), EXC and ``rx_lost``, so
        UNEQ-P, TIM-P and PLM-P do not select away from a source although they
        can give AIS downstream. ``HOLD_OFF`` applies to SF and SD alike. ``rx_lost`` is
        common to all ports, so a receive reset gives SF on every source and no
