@@ -110,13 +110,17 @@ fails because the block differs from the specification.
        the edge. The bermon unit test ``excdeg_stream`` shows EXC and DEG with
        the same settings after an edge.
    * - ``sncp_sf``
-     - The cross-connect follows the specification in this run, and the six
-       mismatches left are the model's AIS check of heads 0, 256 and 320,
-       which send normal H1H2 from their protect inputs after the AIS
-       declaration of their working inputs. That check does not follow the
-       SNCP selection. The NDF of heads 0, 256, 320 and 512 one frame after
-       the swap into SNCP mode is the start-up NDF that every slot of every
-       port sends in that frame, not a source change.
+     - The cross-connect follows the specification in this run. Head 320
+       gets another working input by the swap of receive frame 12, which is
+       no selector switch and must not be timed as one, and head 512 switches
+       to a protect input in AIS-P, whose all-ones H1H2 carries no NDF (xc
+       section "Switch time"). A model that takes both into account leaves
+       six mismatches, all from its AIS check of heads 0, 256 and 320, which
+       send normal H1H2 from their protect inputs after the AIS declaration
+       of their working inputs. That check does not follow the SNCP
+       selection. The NDF of heads 0, 256, 320 and 512 one frame after the
+       swap into SNCP mode is the start-up NDF that every head of every port
+       sends in that frame, not a source change.
    * - ``sncp_group``
      - The only mismatches left after the selector fix are the STS-3c head 0
        sending normal H1H2 after the AIS declaration of its working input.
