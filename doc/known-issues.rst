@@ -122,11 +122,15 @@ fails because the block differs from the specification.
        swap into SNCP mode is the start-up NDF that every head of every port
        sends in that frame, not a source change.
    * - ``sncp_group``
-     - The only mismatches left after the selector fix are the STS-3c head 0
-       sending normal H1H2 after the AIS declaration of its working input.
-       The model's AIS check does not follow the SNCP selection. Members follow
-       the head, and the STS-3c add group set by its head alone passes its
-       check.
+     - The model's mismatches are the STS-3c head 0 and the STS-12c head 1
+       sending normal H1H2 from their protect inputs after the AIS
+       declaration of their working inputs. The model's AIS check does not
+       follow the SNCP selection. Both heads switch 0.62 frame after the
+       declaration (bound 1.007), and members follow the head. The add
+       group of slot 16 passes the model's add request check, but the
+       harness's transmit payload tracker reports 42 SPE length errors on
+       it from frame 12, after its pointer went from 493 to 522 with NDF
+       in frame 10. That was not examined.
 
 Weaknesses
 ----------
