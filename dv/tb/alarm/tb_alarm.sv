@@ -1262,6 +1262,9 @@ module tb_alarm;
       settle();
       drop_checking = 1'b1;
       compare_all("ca_enable");
+
+      // Check that TIM-S gives SF exactly where it fails the port
+      compare_snapshot("ca_enable");
     end
   endtask
 
