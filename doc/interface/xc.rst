@@ -247,11 +247,11 @@ frame that sees both sources OK.
 At the line output the frame from the new source carries H1H2 with NDF and the
 new source's offset (``aoh_txoh``). A new source that sends AIS-P is an
 exception, because its all-ones H1H2 is passed unchanged and has no NDF. Its
-pointer then comes with NDF in the frame after its AIS-P ends, as for any end
-of AIS-P. Every SPE byte that the old source put
-into the output frames before the switch is sent once and in order. The SPE of
-the old source that is in progress at the boundary is cut there, and the bytes
-of the new source follow from the J1 that its NDF pointer names.
+first pointer after the AIS-P carries NDF, as at any end of AIS-P
+(``aoh_ptrgen``). Every SPE byte that the old source put into the output frames
+before the switch is sent once and in order. The SPE of the old source that is
+in progress at the boundary is cut there, and the bytes of the new source
+follow from the J1 that its NDF pointer names.
 
 Registers
 ^^^^^^^^^
