@@ -108,7 +108,11 @@ fails because the block differs from the specification.
        the first accepted edge (bermon section, "Seconds"), so the block
        follows the specification here and the scenario and the model must add
        the edge. The bermon unit test ``excdeg_stream`` shows EXC and DEG with
-       the same settings after an edge.
+       the same settings after an edge. With a ``pm`` event at receive frame 6
+       added to the scenario the run passes. Head 0 leaves its working input
+       2.47 frames after EXC and head 256 2.93 frames after DEG (bound 3.007
+       with ``HOLD_OFF`` 2), both return after WTR, and ``SWITCH_COUNT`` reads
+       2 for both.
    * - ``sncp_sf``
      - The cross-connect follows the specification in this run. Head 320
        gets another working input by the swap of receive frame 12, which is
