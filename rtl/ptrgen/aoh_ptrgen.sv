@@ -37,7 +37,9 @@ module aoh_ptrgen
   logic      [     LANES-1:0]       ais3;
   logic      [     LANES-1:0]       restart_lane;
   decision_t [     LANES-1:0]       head_decision3;
-  decision_t                        decisions      [LANES][ROUNDS];
+  round_t    [     LANES-1:0]       decision_round;
+  decision_t [     LANES-1:0]       own_decision;
+  decision_t [     LANES-1:0]       zero_decision;
   logic      [     LANES-1:0]       member_slip2;
   logic      [     LANES-1:0]       request_zero;
   logic      [     LANES-1:0]       request_own;
@@ -174,8 +176,9 @@ module aoh_ptrgen
     assign restart_lane[l] = cfg.restart[port];
 
     // Heads of STS-192c and STS-768c groups sit at round 0 of another lane
+    assign decision_round[l] = head_round3;
     assign head_decision3[l] = (ctype3 == CT_STS192C || ctype3 == CT_STS768C) ?
-        decisions[head_lane3][0] : decisions[l][head_round3];
+        zero_decision[head_lane3] : own_decision[l];
 
     assign request_own[l] = member_slip2[l] && (ctype2 != CT_STS192C) && (ctype2 != CT_STS768C);
     assign request_round[l] = head_round2;
@@ -233,7 +236,9 @@ module aoh_ptrgen
         .head3         (head3[l]),
         .head_decision3(head_decision3[l]),
         .ais3          (ais3[l]),
-        .decisions     (decisions[l]),
+        .decision_round(decision_round[l]),
+        .own_decision  (own_decision[l]),
+        .zero_decision (zero_decision[l]),
         .pjc_take      (pjc_take[l]),
         .pjc_value     (pjc_value[l]),
         .out_data      (out.data[l]),

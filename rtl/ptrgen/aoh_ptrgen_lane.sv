@@ -52,8 +52,10 @@ module aoh_ptrgen_lane
     input decision_t head_decision3,
     input logic      ais3,
 
-    // Decisions that members copy
-    output decision_t decisions[ROUNDS],
+    // Decisions that members copy: of the head round in this lane, and of round 0
+    input  round_t    decision_round,
+    output decision_t own_decision,
+    output decision_t zero_decision,
 
     // Justification counts of the slot at stage 2
     input  logic        pjc_take,
@@ -143,24 +145,37 @@ module aoh_ptrgen_lane
   logic        [ 1:0] sent_h1;
   byte_t              sent_h2;
 
-  for (genvar r = 0; r < ROUNDS; r++) begin : g_decision
-    assign decisions[r].ais_frame   = ais_frame[r];
-    assign decisions[r].inc         = inc[r];
-    assign decisions[r].dec         = dec[r];
-    assign decisions[r].ndf         = ndf[r];
-    assign decisions[r].center      = center[r];
-    assign decisions[r].ptr         = ptr[r];
-    assign decisions[r].last_seen   = last_seen[r];
-    assign decisions[r].last_offset = last_offset[r];
-    assign decisions[r].fill        = head_fill[r];
+  always_comb begin
+    own_decision = '{
+        ais_frame: ais_frame[decision_round],
+        inc: inc[decision_round],
+        dec: dec[decision_round],
+        ndf: ndf[decision_round],
+        center: center[decision_round],
+        ptr: ptr[decision_round],
+        last_seen: last_seen[decision_round],
+        last_offset: last_offset[decision_round],
+        fill: head_fill[decision_round]
+    };
+    zero_decision = '{
+        ais_frame: ais_frame[0],
+        inc: inc[0],
+        dec: dec[0],
+        ndf: ndf[0],
+        center: center[0],
+        ptr: ptr[0],
+        last_seen: last_seen[0],
+        last_offset: last_offset[0],
+        fill: head_fill[0]
+    };
   end
 
   // Classify the next position
-  assign h1_0    = (row0 == 4'd3) && (col0 == 7'd0);
-  assign h2_0    = (row0 == 4'd3) && (col0 == 7'd1);
-  assign h3_0    = (row0 == 4'd3) && (col0 == 7'd2);
+  assign h1_0 = (row0 == 4'd3) && (col0 == 7'd0);
+  assign h2_0 = (row0 == 4'd3) && (col0 == 7'd1);
+  assign h3_0 = (row0 == 4'd3) && (col0 == 7'd2);
   assign stuff_0 = (row0 == 4'd3) && (col0 == 7'd3);
-  assign read0   = ((col0 >= 7'(TOH_COLS)) && !(stuff_0 && inc[round0])) || (h3_0 && dec[round0]);
+  assign read0 = ((col0 >= 7'(TOH_COLS)) && !(stuff_0 && inc[round0])) || (h3_0 && dec[round0]);
 
   // Issue store commands
   always_ff @(posedge clk) begin
