@@ -28,61 +28,68 @@ module aoh_hoptr_chk
     end
   end
 
+  // Evaluate every lane's condition into one vector, so each property is checked once per cycle
+  logic [LANES-1:0] h2_column;
+  logic [LANES-1:0] h3_column;
+  logic [LANES-1:0] spe_column;
+  logic [LANES-1:0] round_ok;
+  logic [LANES-1:0] both_adjustments;
+  logic [LANES-1:0] both_defects;
+  logic [LANES-1:0] adjusted;
+  logic [LANES-1:0] in_norm;
+
   for (genvar l = 0; l < LANES; l++) begin : g_lane
     localparam int Q = l / LANES_PER_QUARTER;
 
-    logic h2_column;
-    logic h3_column;
-    logic spe_column;
-
-    assign h2_column  = (qt_out[Q].row == 4'd3) && (qt_out[Q].col == 7'd1);
-    assign h3_column  = (qt_out[Q].row == 4'd3) && (qt_out[Q].col == 7'd2);
-    assign spe_column = (qt_out[Q].col >= 7'd3);
-
-    // Records come exactly in the H2 column
-    record_in_h2 :
-    assert property (@(posedge clk) disable iff (!rst_n) settled |-> (evt_valid[l] == h2_column))
-    else $error("lane %0d record outside the H2 column", l);
-
-    record_round :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        evt_valid[l] |-> (evt_round[l] == qt_out[Q].round))
-    else $error("lane %0d record for the wrong round", l);
-
-    // Records are consistent
-    one_adjustment :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        evt_valid[l] |-> !(evt_record[l].inc && evt_record[l].dec))
-    else $error("lane %0d increment and decrement together", l);
-
-    one_defect :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        evt_valid[l] |-> !(evt_record[l].ais && evt_record[l].lop))
-    else $error("lane %0d AIS and LOP together", l);
-
-    adjust_in_norm :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        evt_valid[l] && (evt_record[l].inc || evt_record[l].dec || evt_record[l].ndf) |->
-        !evt_record[l].ais && !evt_record[l].lop && !hold_out[Q])
-    else $error("lane %0d adjustment outside NORM or in a held frame", l);
-
-    // Marks stay inside the SPE
-    spe_place :
-    assert property (@(posedge clk) disable iff (!rst_n) spe_out[l] |-> spe_column || h3_column)
-    else $error("lane %0d SPE mark in the transport overhead", l);
-
-    j1_in_spe :
-    assert property (@(posedge clk) disable iff (!rst_n) j1_out[l] |-> spe_out[l])
-    else $error("lane %0d J1 mark outside the SPE", l);
-
-    poh_in_spe :
-    assert property (@(posedge clk) disable iff (!rst_n) poh_out[l] |-> spe_out[l])
-    else $error("lane %0d POH mark outside the SPE", l);
-
-    j1_is_poh_of_head :
-    assert property (@(posedge clk) disable iff (!rst_n) poh_out[l] && j1_out[l] |-> spe_out[l])
-    else $error("lane %0d J1 mark of a head outside the SPE", l);
+    assign h2_column[l] = (qt_out[Q].row == 4'd3) && (qt_out[Q].col == 7'd1);
+    assign h3_column[l] = (qt_out[Q].row == 4'd3) && (qt_out[Q].col == 7'd2);
+    assign spe_column[l] = (qt_out[Q].col >= 7'd3);
+    assign round_ok[l] = (evt_round[l] == qt_out[Q].round);
+    assign both_adjustments[l] = evt_record[l].inc && evt_record[l].dec;
+    assign both_defects[l] = evt_record[l].ais && evt_record[l].lop;
+    assign adjusted[l] = evt_record[l].inc || evt_record[l].dec || evt_record[l].ndf;
+    assign in_norm[l] = !evt_record[l].ais && !evt_record[l].lop && !hold_out[Q];
   end
+
+  // Records come exactly in the H2 column
+  record_in_h2 :
+  assert property (@(posedge clk) disable iff (!rst_n) settled |-> (evt_valid == h2_column))
+  else $error("lanes %b record outside the H2 column", evt_valid ^ h2_column);
+
+  record_round :
+  assert property (@(posedge clk) disable iff (!rst_n) (evt_valid & ~round_ok) == '0)
+  else $error("lanes %b record for the wrong round", evt_valid & ~round_ok);
+
+  // Records are consistent
+  one_adjustment :
+  assert property (@(posedge clk) disable iff (!rst_n) (evt_valid & both_adjustments) == '0)
+  else $error("lanes %b increment and decrement together", evt_valid & both_adjustments);
+
+  one_defect :
+  assert property (@(posedge clk) disable iff (!rst_n) (evt_valid & both_defects) == '0)
+  else $error("lanes %b AIS and LOP together", evt_valid & both_defects);
+
+  adjust_in_norm :
+  assert property (@(posedge clk) disable iff (!rst_n) (evt_valid & adjusted & ~in_norm) == '0)
+  else
+    $error("lanes %b adjustment outside NORM or in a held frame", evt_valid & adjusted & ~in_norm);
+
+  // Marks stay inside the SPE
+  spe_place :
+  assert property (@(posedge clk) disable iff (!rst_n) (spe_out & ~(spe_column | h3_column)) == '0)
+  else $error("lanes %b SPE mark in the transport overhead", spe_out & ~(spe_column | h3_column));
+
+  j1_in_spe :
+  assert property (@(posedge clk) disable iff (!rst_n) (j1_out & ~spe_out) == '0)
+  else $error("lanes %b J1 mark outside the SPE", j1_out & ~spe_out);
+
+  poh_in_spe :
+  assert property (@(posedge clk) disable iff (!rst_n) (poh_out & ~spe_out) == '0)
+  else $error("lanes %b POH mark outside the SPE", poh_out & ~spe_out);
+
+  j1_is_poh_of_head :
+  assert property (@(posedge clk) disable iff (!rst_n) (poh_out & j1_out & ~spe_out) == '0)
+  else $error("lanes %b J1 mark of a head outside the SPE", poh_out & j1_out & ~spe_out);
 
   // Every access is answered two cycles later
   reg_answer :
