@@ -41,6 +41,10 @@ Ports
    * - ``pm_strobe``
      - in
      - One-second strobe from the top port, asynchronous.
+   * - ``vt_evt``
+     - ``snk``
+     - VT records of the low-order processor, counted per VT (lo section,
+       "Performance monitoring"). Unused in ``BUILD=nolo``.
    * - ``sfsd``
      - ``src``
      - SF and SD per slot (``sf``, ``sd``, indexed ``[lane][round]``) and per

@@ -51,7 +51,8 @@ Ports
    * - ``vt_evt``
      - ``src`` (``aoh_vt_evt_if``)
      - One record per VT and multiframe (``valid``, ``vt``, ``evt``), to
-       aoh_alarm and aoh_bermon.
+       aoh_alarm and aoh_bermon, and ``sdh``, high while the receive lane
+       carries TU-12.
    * - ``add``
      - ``lo`` (``aoh_lo_add_if``)
      - Share of the add bus with aoh_txoh.
@@ -482,7 +483,13 @@ Performance monitoring
 aoh_bermon counts the records per VT and second with the banks, snapshot and
 clearing sweep of its path counters. A SONET port counts BIP-2 violations and
 REI-V bits, and an SDH port counts errored blocks, where a block is one record
-with a non-zero count.
+with a non-zero count. The unit takes the standard from ``vt_evt.sdh``.
+
+Each bank holds the four counters of every VT in a RAM of 1,344 entries with
+the epoch bit of the path counters. After a swap the sweep refreshes one VT in
+every cycle without a record, so it ends within 1,344 cycles plus one cycle per
+record, far inside the second. After reset both banks are cleared in 1,344
+cycles, and records in that time are not counted.
 
 .. list-table::
    :header-rows: 1

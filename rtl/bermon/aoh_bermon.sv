@@ -12,6 +12,7 @@ module aoh_bermon
           aoh_ptr_evt_if.snk     ptr_evt,
           aoh_poh_evt_if.snk     poh_evt,
     input logic                  pm_strobe,
+          aoh_vt_evt_if.snk      vt_evt,
           aoh_sfsd_if.src        sfsd
 );
 
@@ -56,6 +57,12 @@ module aoh_bermon
   logic [PORTS-1:0] snap_f_ds;
   logic [PORTS-1:0][4:0] line_state;
   logic [PORTS-1:0][LINE_TCA_TYPES-1:0] line_tca;
+  logic vt_rd_en;
+  vt_t vt_rd;
+  logic [EBC_W-1:0] vt_n_ebc;
+  logic [EBC_W-1:0] vt_f_ebc;
+  logic vt_n_ds;
+  logic vt_f_ds;
   logic [PORTS-1:0] line_tca_clear;
   logic [LINE_TCA_TYPES-1:0] line_tca_clear_mask;
 
@@ -189,6 +196,33 @@ module aoh_bermon
       .sd            (sfsd.sd_line)
   );
 
+  // VT counters of the low-order lane
+`ifdef AOH_HAS_LO
+  aoh_bermon_vt u_vt (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .vt_evt     (vt_evt),
+      .counting   (counting),
+      .swap       (swap),
+      .active_bank(active_bank),
+      .bank_epoch (bank_epoch),
+      .rd_en      (vt_rd_en),
+      .rd_vt      (vt_rd),
+      .rd_n_ebc   (vt_n_ebc),
+      .rd_f_ebc   (vt_f_ebc),
+      .rd_n_ds    (vt_n_ds),
+      .rd_f_ds    (vt_f_ds)
+  );
+`else
+  assign vt_n_ebc = '0;
+  assign vt_f_ebc = '0;
+  assign vt_n_ds  = 1'b0;
+  assign vt_f_ds  = 1'b0;
+
+  logic unused_vt;
+  assign unused_vt = ^{vt_evt.valid, vt_evt.vt, vt_evt.evt, vt_evt.sdh, vt_rd_en, vt_rd};
+`endif
+
   // Registers
   aoh_bermon_regs u_regs (
       .clk                (clk),
@@ -219,7 +253,13 @@ module aoh_bermon
       .line_state         (line_state),
       .line_tca           (line_tca),
       .line_tca_clear     (line_tca_clear),
-      .line_tca_clear_mask(line_tca_clear_mask)
+      .line_tca_clear_mask(line_tca_clear_mask),
+      .vt_rd_en           (vt_rd_en),
+      .vt_rd              (vt_rd),
+      .vt_n_ebc           (vt_n_ebc),
+      .vt_f_ebc           (vt_f_ebc),
+      .vt_n_ds            (vt_n_ds),
+      .vt_f_ds            (vt_f_ds)
   );
 
 endmodule

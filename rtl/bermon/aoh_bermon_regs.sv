@@ -32,7 +32,13 @@ module aoh_bermon_regs
     input  logic            [         PORTS-1:0][               4:0] line_state,
     input  logic            [         PORTS-1:0][LINE_TCA_TYPES-1:0] line_tca,
     output logic            [         PORTS-1:0]                     line_tca_clear,
-    output logic            [LINE_TCA_TYPES-1:0]                     line_tca_clear_mask
+    output logic            [LINE_TCA_TYPES-1:0]                     line_tca_clear_mask,
+    output logic                                                     vt_rd_en,
+    output vt_t                                                      vt_rd,
+    input  logic            [         EBC_W-1:0]                     vt_n_ebc,
+    input  logic            [         EBC_W-1:0]                     vt_f_ebc,
+    input  logic                                                     vt_n_ds,
+    input  logic                                                     vt_f_ds
 );
 
   localparam logic [3:0] TABLE_SETTINGS = 4'h0;
@@ -59,6 +65,8 @@ module aoh_bermon_regs
   localparam logic [5:0] OFS_PORT_STATE = 6'h14;
   localparam logic [5:0] OFS_PORT_TCA = 6'h18;
   localparam int INTEG_REGS = 9;
+  localparam logic [REG_ADDR_W-1:0] VT_EBC_BASE = 16'h9000;
+  localparam logic [REG_ADDR_W-1:0] VT_STATE_BASE = 16'hB000;
 
   localparam integ_cfg_t PATH_DEFAULT = '{
       exc_enable: 1'b1,
@@ -106,6 +114,13 @@ module aoh_bermon_regs
   logic s1_line_threshold;
   logic [2:0] s1_threshold_index;
   logic [31:0] s1_value;
+  logic [REG_ADDR_W-1:2] s1_vt_ebc_offset;
+  logic [REG_ADDR_W-1:2] s1_vt_state_offset;
+  logic s1_vt_ebc;
+  logic s1_vt_state;
+  logic s2_vt_ebc;
+  logic s2_vt_state;
+  logic [31:0] s2_vt_value;
 
   logic s2_req;
   logic s2_we;
@@ -189,6 +204,14 @@ module aoh_bermon_regs
   assign s1_line_threshold = (s1_table == TABLE_SETTINGS) && (s1_offset >= OFS_LINE_TCA) &&
       (s1_offset < OFS_LINE_TCA + 12'(4 * LINE_TCA_TYPES));
   assign s1_threshold_index = s1_offset[4:2];
+
+  // Find the VT tables, whose entries above VT 1343 are reserved
+  assign s1_vt_ebc_offset = s1_addr[REG_ADDR_W-1:2] - VT_EBC_BASE[REG_ADDR_W-1:2];
+  assign s1_vt_state_offset = s1_addr[REG_ADDR_W-1:2] - VT_STATE_BASE[REG_ADDR_W-1:2];
+  assign s1_vt_ebc = (s1_addr >= VT_EBC_BASE) && (s1_vt_ebc_offset[15:2] < 14'(VTS));
+  assign s1_vt_state = (s1_addr >= VT_STATE_BASE) && (s1_vt_state_offset[15:2] < 14'(VTS));
+  assign vt_rd_en = s1_req && !s1_we && (s1_vt_ebc || s1_vt_state);
+  assign vt_rd = s1_vt_ebc ? vt_t'(s1_vt_ebc_offset[15:2]) : vt_t'(s1_vt_state_offset[15:2]);
 
   // Read a table entry in the lanes
   assign rd_en = s1_req && !s1_we && s1_slot_valid;
@@ -280,6 +303,18 @@ module aoh_bermon_regs
     s2_lane       <= s1_slot[3:0];
     s2_slot_valid <= s1_slot_valid;
     s2_value      <= s1_value;
+    s2_vt_ebc     <= s1_vt_ebc;
+    s2_vt_state   <= s1_vt_state;
+  end
+
+  // Pick the VT counters of the snapshot
+  always_comb begin
+    s2_vt_value = '0;
+    if (snap_valid && s2_vt_ebc) begin
+      s2_vt_value = {vt_f_ebc, vt_n_ebc};
+    end else if (snap_valid && s2_vt_state) begin
+      s2_vt_value = {30'd0, vt_f_ds, vt_n_ds};
+    end
   end
 
   // Pick the lane of a table read
@@ -316,6 +351,8 @@ module aoh_bermon_regs
         regs.rdata <= '0;
       end else if (s2_slot_valid) begin
         regs.rdata <= s2_table_value;
+      end else if (s2_vt_ebc || s2_vt_state) begin
+        regs.rdata <= s2_vt_value;
       end else begin
         regs.rdata <= s2_value;
       end

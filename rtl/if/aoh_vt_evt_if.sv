@@ -6,7 +6,8 @@ interface aoh_vt_evt_if;
   logic    valid;
   vt_t     vt;
   vt_evt_t evt;
+  logic    sdh;
 
-  modport src(output valid, output vt, output evt);
-  modport snk(input valid, input vt, input evt);
+  modport src(output valid, output vt, output evt, output sdh);
+  modport snk(input valid, input vt, input evt, input sdh);
 endinterface

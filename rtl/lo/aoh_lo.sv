@@ -195,6 +195,9 @@ module aoh_lo
       .j2_data  (tx_j2_data)
   );
 
+  // Tell the counters which rule of the standards the lane follows
+  assign vt_evt.sdh = (rx_sel.mapping == MAP_TU12);
+
   // Gather the status bits shown only in the registers
   logic unused_status;
   assign unused_status = ^{rx_cfg_err, tx_cfg_err};

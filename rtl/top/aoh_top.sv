@@ -241,6 +241,7 @@ module aoh_top
       .ptr_evt  (ptr_evt),
       .poh_evt  (poh_evt),
       .pm_strobe(pm_strobe),
+      .vt_evt   (vt_evt),
       .sfsd     (sfsd)
   );
 
@@ -277,6 +278,7 @@ module aoh_top
   assign vt_evt.valid = 1'b0;
   assign vt_evt.vt = '0;
   assign vt_evt.evt = '0;
+  assign vt_evt.sdh = 1'b0;
   assign vt_ca.req = 1'b0;
   assign vt_ca.vt = '0;
   assign vt_ca.take = 1'b0;

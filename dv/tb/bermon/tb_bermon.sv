@@ -49,6 +49,7 @@ module tb_bermon;
   aoh_ptr_evt_if ptr_evt ();
   aoh_poh_evt_if poh_evt ();
   aoh_sfsd_if sfsd ();
+  aoh_vt_evt_if vt_evt ();
 
   aoh_bermon u_dut (
       .clk      (clk),
@@ -59,6 +60,7 @@ module tb_bermon;
       .ptr_evt  (ptr_evt),
       .poh_evt  (poh_evt),
       .pm_strobe(pm_strobe),
+      .vt_evt   (vt_evt),
       .sfsd     (sfsd)
   );
 
@@ -1063,6 +1065,8 @@ module tb_bermon;
     end
   endtask
 
+`include "vt_tests.svh"
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "counts";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1078,6 +1082,10 @@ module tb_bermon;
     regs.we = 1'b0;
     regs.addr = '0;
     regs.wdata = '0;
+    vt_evt.valid = 1'b0;
+    vt_evt.vt = '0;
+    vt_evt.evt = '0;
+    vt_evt.sdh = 1'b0;
     idle_inputs();
     setup_config(1'b0);
 
@@ -1089,6 +1097,7 @@ module tb_bermon;
       "excdeg": test_excdeg();
       "excdeg_stream": test_excdeg_stream();
       "degeb":  test_degeb();
+      "vt_counts": test_vt_counts(4);
       default:  fail($sformatf("unknown test %s", test_name));
     endcase
 
