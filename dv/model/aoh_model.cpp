@@ -798,6 +798,13 @@ void Model::check_actions(double now) {
     text << action.name << (action.rdi ? "" : " AIS") << " of port " << action.port;
     if (action.slot >= 0) text << " slot " << action.slot;
     text << " not seen on the transmit side within " << action.bound_ns / kFrameNs << " frames";
+    for (int output = 0; output < aoh::kSlots && action.slot >= 0; output++) {
+      if (source_of(output) != action.slot || port_of(output) >= config_.ports()) continue;
+      const TransmitSink& sink = *tx_sinks_[port_of(output)];
+      text << "; output " << output << " all-ones run " << sink.ones_run[output];
+      if (sink.ones_active[output])
+        text << " from " << std::lround((sink.ones_start[output] - action.declared_ns) / kPeriodNs) << " cycles after";
+    }
     fail(text.str());
   }
   pending_actions_.erase(std::remove_if(pending_actions_.begin(), pending_actions_.end(),
