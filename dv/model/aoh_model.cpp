@@ -812,6 +812,14 @@ void Model::receive_frame(int port, const FrameRecord& record) {
   rx_port_stable_[port] = port_signature == rx_port_signature_[port] ? rx_port_stable_[port] + 1 : 0;
   rx_port_signature_[port] = port_signature;
   const bool failed = record.los || record.lof || record.ais_l;
+  for (auto it = tx_k2_pending_.begin(); it != tx_k2_pending_.end();) {
+    if (it->port != port || it->time_ns > end_ns) {
+      ++it;
+      continue;
+    }
+    if (failed && !tx_rdi_reported_[port]) missing_rdi_l(port, it->k2);
+    it = tx_k2_pending_.erase(it);
+  }
   rx_port_failed_[port] = failed;
   rx_port_failed_frames_[port] = failed ? rx_port_failed_frames_[port] + 1 : 0;
 
@@ -905,6 +913,15 @@ void Model::receive_frame(int port, const FrameRecord& record) {
   sncp_->receive(port, record, ais_action, end_ns - kFrameNs, end_ns, h2_ns);
 }
 
+void Model::missing_rdi_l(int port, uint8_t k2) {
+  tx_rdi_reported_[port] = true;
+  tx_rdi_missing_++;
+  std::ostringstream text;
+  text << "transmit port " << port << " sent K2 0x" << std::hex << int(k2) << std::dec
+       << " while the receive port is failed";
+  fail(text.str());
+}
+
 void Model::store_decision(int port, int slot) {
   // Run an ideal store for the head with the default levels of the pointer generator.
   // Its fill is taken from the first justification the block sends, because the
@@ -984,12 +1001,13 @@ void Model::transmit_frame(int port, const FrameRecord& record) {
   // Check that a failed receive port keeps RDI-L upstream
   const bool lost = (rx_port_failed_[port] && rx_port_failed_frames_[port] >= 2 && !rx_in_reset_) || long_reset;
   if (lost && (record.k2 & 7) != 6 && transmit_running(port) && !tx_rdi_reported_[port]) {
-    tx_rdi_reported_[port] = true;
-    tx_rdi_missing_++;
-    std::ostringstream text;
-    text << "transmit port " << port << " sent K2 0x" << std::hex << int(record.k2) << std::dec
-         << " while the receive port is failed";
-    fail(text.str());
+    // A failure may end in the receive frame that is still open, so a port failure is
+    // judged only when the next receive record shows it as well
+    if (long_reset) {
+      missing_rdi_l(port, record.k2);
+    } else {
+      tx_k2_pending_.push_back({port, record.k2, end_ns - kCyclesAfterK2 * kPeriodNs});
+    }
   }
   if (!lost) tx_rdi_reported_[port] = false;
   for (int p = 0; p < config_.sts_per_port(); p++) {

@@ -81,6 +81,7 @@ class Model {
   void receive_frame(int port, const FrameRecord& record);
   void transmit_frame(int port, const FrameRecord& record);
   void check_rei_l(int port, const FrameRecord& record, double inserted_ns);
+  void missing_rdi_l(int port, uint8_t k2);
   void declare_port(int port, const std::string& name, double time_ns);
   void declare_slot(int port, int slot, const std::string& name, double time_ns, bool watch_h1 = false);
   void ais_onset(int port, int slot);
@@ -208,6 +209,14 @@ class Model {
   bool rx_port_failed_[aoh::kPorts] = {};
   uint64_t rx_port_failed_frames_[aoh::kPorts] = {};
   bool tx_rdi_reported_[aoh::kPorts] = {};
+
+  // Transmit K2 without RDI-L, judged at the close of the receive frame that holds it
+  struct PendingK2 {
+    int port;
+    uint8_t k2;
+    double time_ns;
+  };
+  std::vector<PendingK2> tx_k2_pending_;
   uint64_t tx_ais_missing_ = 0;
   uint64_t tx_ndf_unexpected_ = 0;
   uint64_t tx_bip_frames_ = 0;
