@@ -24,6 +24,7 @@ class FrameBuilder {
   int sts() const { return sts_; }
   size_t frame_bytes() const { return static_cast<size_t>(kRows) * kCols * sts_; }
   uint64_t justifications() const { return justifications_; }
+  int offset_of(int slot) const { return groups_[group_of_[slot_position(slot, config_.mode)]].offset; }
 
   // SPE of a group that a silent pointer jump cut short, and the unit at which the new one began.
   // A jump whose offset passes the port's I/D vote against the old one is taken as a justification.

@@ -77,6 +77,7 @@ class Harness {
     tx_.next_edge = tx_.period / 2 + rng_.below(tx_.period);
     serdes_.on_frame = [this](int port, uint64_t frame) { frame_started(port, frame); };
     serdes_.on_built = [this](int port, uint64_t) { silent_jumps(port); };
+    drop_monitor_.line_offset = [this](int slot) { return serdes_.builder(lane_port(slot % 16, config_.mode)).offset_of(slot); };
 #if AOH_HAVE_MODEL
     tx_monitor_.source_head = [this](int slot) { return model_.source_head(slot); };
 #endif
@@ -244,13 +245,17 @@ void Harness::disturb_payload(const ScenarioEvent& event) {
   if (!restart) return;
 
   // Until a slip is followed by OOF, a new alignment and a new pointer, the block
-  // reads misaligned bytes, so neither tracker judges the port for that long
+  // reads misaligned bytes, so neither tracker judges the port for that long. A
+  // garbage offset taken before OOF can leave the real pointer as an increment or
+  // decrement indication, so the drop tracker also waits for a mark at the line's
+  // offset.
   const bool slip = event.action == "slip";
   const uint64_t tx_frame = tx_monitor_.stats(event.port).frames;
   for (int slot = 0; slot < kSlots; ++slot) {
     if (lane_port(slot % 16, config_.mode) != event.port) continue;
     if (event.slot >= 0 && head_slot(slot, config_) != head_slot(event.slot, config_)) continue;
     drop_monitor_.payload.disturb(slot, drop_monitor_.frames, slip ? 10 : 4, slip);
+    if (slip) drop_monitor_.payload.wait_for_line_offset(slot);
     if (slip) tx_monitor_.payload.disturb(slot, tx_frame, 11, true);
   }
 }

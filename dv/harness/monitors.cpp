@@ -482,6 +482,15 @@ void DropMonitor::word(const uint8_t data[kLanes], uint16_t spe, uint16_t j1, ui
     }
     if (!(spe >> lane & 1)) continue;
     ++spe_bytes;
+
+    // Release a waiting slot at a mark on the line's offset
+    if (payload.waiting(slot, frames)) {
+      const int row = position >> 13 & 0xF;
+      const int col = position >> 6 & 0x7F;
+      const int unit = row >= kRowH1 ? (row - kRowH1) * 87 + col - kTohCols : 522 + row * 87 + col - kTohCols;
+      if (!(j1 >> lane & 1) || col < kTohCols || !line_offset || unit != line_offset(slot)) continue;
+      payload.release(slot);
+    }
     if (j1 >> lane & 1) payload.spe_start(slot, frames);
     payload.spe_byte(slot, data[lane], frames);
   }

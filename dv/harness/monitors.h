@@ -24,6 +24,13 @@ class PayloadTracker {
   void spe_byte(int slot, uint8_t value, uint64_t frame);
   void disturb(int slot, uint64_t frame, int frames = 4, bool blind = false);
 
+  // Keep a slot blind after its quiet frames until its marks return to the line's offset
+  void wait_for_line_offset(int slot) { slots_[slot].wait_offset = true; }
+  bool waiting(int slot, uint64_t frame) const {
+    return slots_[slot].wait_offset && frame >= slots_[slot].blind_until;
+  }
+  void release(int slot) { slots_[slot].wait_offset = false; }
+
   // A silent pointer jump on the line cut the SPE numbered spe short after unit bytes.
   // The receiver keeps the old framing until it accepts the new pointer, so the bytes
   // are followed in line order until a J1 mark meets the start of a line SPE.
@@ -61,6 +68,7 @@ class PayloadTracker {
     uint64_t quiet_from = 0;
     uint64_t blind_until = 0;
     bool follow = false;
+    bool wait_offset = false;
     int cut_spe = -1;
     int cut_index = -1;
     int marked = 0;
@@ -178,6 +186,9 @@ class DropMonitor {
   void word(const uint8_t data[kLanes], uint16_t spe, uint16_t j1, uint16_t ais, const uint32_t tag[kQuarters]);
 
   PayloadTracker payload;
+
+  // Offset of the group that holds a slot, as the line carries it now
+  std::function<int(int)> line_offset;
   uint64_t spe_bytes = 0;
   uint64_t ais_bytes = 0;
   uint64_t frames = 0;
