@@ -351,6 +351,7 @@ void Model::rx_reset(bool asserted) {
     std::fill(std::begin(rx_port_stable_), std::end(rx_port_stable_), 0);
     std::fill(std::begin(rx_slot_settled_), std::end(rx_slot_settled_), false);
     for (auto& queue : rei_pending_) queue.clear();
+    tx_k2_pending_.clear();
     for (auto& port : rx_ports_) {
       port->configure(defaults_);
       port->reset();
