@@ -95,8 +95,9 @@ A silent jump keeps the old framing at the receiver until the third new
 pointer, and the harness's payload trackers follow the line order across it.
 When the new offset passes the port's increment or decrement vote against the
 old one, the receiver takes the first frame as a justification and its framing
-moves by one byte, so the trackers skip that group for the 7 frames of the
-episode and leave it to the model.
+moves by one byte. It can take further justifications before the third equal
+new pointer, so the trackers skip that group for the 7 frames of the episode
+and the drop tracker then waits for a mark at the new offset.
 
 The model checks a random run as it checks a directed one. The harness also
 reads back the accepted K1/K2 (``APS``) 5 frames after a change and the

@@ -268,11 +268,13 @@ void Harness::silent_jumps(int port) {
     for (int slot = 0; slot < kSlots; ++slot) {
       if (lane_port(slot % 16, config_.mode) != port || head_slot(slot, config_) != cut.head) continue;
 
-      // Skip a jump taken as a justification until the plan's quiet frames are over. The
-      // receiver then moves its framing by one byte before the new offset is accepted, which
-      // the line order does not show.
+      // Skip a jump taken as a justification until the plan's quiet frames are over and the
+      // drop bus marks the new offset. The receiver moves its framing by one byte at each
+      // justification it takes before the new offset is accepted, which the line order
+      // does not show.
       if (cut.justification) {
         drop_monitor_.payload.disturb(slot, drop_monitor_.frames, kJumpSettleFrames, true);
+        drop_monitor_.payload.wait_for_line_offset(slot);
         tx_monitor_.payload.disturb(slot, tx_frame, kJumpSettleFrames + 1, true);
         continue;
       }
