@@ -56,12 +56,14 @@ module aoh_csr_chk (
       !tx_rst_n |-> !(s_axi_awready || s_axi_wready || s_axi_arready || s_axi_bvalid || s_axi_rvalid))
   else $error("AXI handshake while in transmit reset");
 
-  // One unit request at a time, and none for the absent region 9
+  // One unit request at a time, and none for region 9 in builds without the low-order processor
   assert property (@(posedge tx_clk) disable iff (!tx_rst_n) $onehot0(unit_reqs))
   else $error("several region requests at once");
 
+`ifndef AOH_HAS_LO
   assert property (@(posedge tx_clk) disable iff (!tx_rst_n) !unit_reqs[8])
   else $error("request to an absent region");
+`endif
 
   // Four-phase bridge handshake
   assert property (@(posedge tx_clk) disable iff (!tx_xrst_n || !tx_xing_seen) $rose(req_flag) |-> !ack_seen)
