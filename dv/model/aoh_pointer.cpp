@@ -34,7 +34,7 @@ PtrStep PointerInterpreter::step(uint16_t h1h2, aoh::Vote vote, const Rules& rul
   bool new_ind = false;
   if (word.all_ones()) {
     ais_ind = true;
-  } else if (word.ndf_enabled() && word.in_range() && word.zero_bits() >= 3) {
+  } else if (word.ndf_enabled() && word.in_range(last_) && word.zero_bits() >= 3) {
     ndf_ind = true;
   } else if (word.ndf_normal() && state_ == PtrState::norm && word.offset() == offset_) {
     norm_ind = true;
@@ -42,7 +42,7 @@ PtrStep PointerInterpreter::step(uint16_t h1h2, aoh::Vote vote, const Rules& rul
     inc_ind = spacing_free;
   } else if (word.ndf_normal() && state_ == PtrState::norm && adjust_vote(word.offset(), false, vote)) {
     dec_ind = spacing_free;
-  } else if (word.ndf_normal() && word.in_range()) {
+  } else if (word.ndf_normal() && word.in_range(last_)) {
     new_ind = true;
   }
   const bool ndf_class = ndf_ind;
@@ -88,11 +88,11 @@ PtrStep PointerInterpreter::step(uint16_t h1h2, aoh::Vote vote, const Rules& rul
     state_ = PtrState::lop;
   } else if (state_ == PtrState::norm) {
     if (inc_ind) {
-      offset_ = offset_ == 782 ? 0 : offset_ + 1;
+      offset_ = offset_ == last_ ? 0 : offset_ + 1;
       since_adjust_ = 0;
       result.inc = true;
     } else if (dec_ind) {
-      offset_ = offset_ == 0 ? 782 : offset_ - 1;
+      offset_ = offset_ == 0 ? last_ : offset_ - 1;
       since_adjust_ = 0;
       result.dec = true;
     } else if (ndf_ind && ndf_count_ < rules.ptr_ndf_lop_frames) {

@@ -31,7 +31,7 @@ struct PtrWord {
   bool all_ones() const { return value == 0xffff; }
   bool ndf_normal() const { return __builtin_popcount((ndf_bits() ^ 0x6) & 0xf) <= 1; }
   bool ndf_enabled() const { return __builtin_popcount((ndf_bits() ^ 0x9) & 0xf) <= 1; }
-  bool in_range() const { return offset() <= 782; }
+  bool in_range(int last = 782) const { return offset() <= last; }
   bool concatenation() const { return ndf_enabled() && offset() == 0x3ff; }
 };
 
@@ -57,6 +57,9 @@ class PointerInterpreter {
   PtrState state() const { return state_; }
   int offset() const { return offset_; }
 
+  // Highest offset, 782 for STS pointers and 103 or 139 for VT pointers
+  void set_last_offset(int last) { last_ = last; }
+
  private:
   bool adjust_vote(int received, bool increment, aoh::Vote vote) const;
 
@@ -71,6 +74,7 @@ class PointerInterpreter {
   int window_count_ = 0;
   int normal_run_ = 0;
   int ais_run_ = 0;
+  int last_ = 782;
 };
 
 enum class CiState : uint8_t { conc, ais, lop };
