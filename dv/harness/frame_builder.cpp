@@ -57,6 +57,7 @@ FrameBuilder::FrameBuilder(const RunConfig& config, int port, uint64_t seed)
   }
 
   j0_ = default_j0(config_, port_);
+  if (config_.lo_port == port_) vt_ = std::make_unique<VtBuilder>(config_, port_);
   p_m1_ = sts_position(3, config_.mode);
   p_m0_ = sts_position(4, config_.mode);
 }
@@ -99,6 +100,9 @@ void FrameBuilder::apply_event(const ScenarioEvent& event) {
       else if (kind == "ones_once") group->action = PtrAction::ones_once;
       else throw std::runtime_error("scenario line " + std::to_string(event.line) + ": unknown ptr kind " + kind);
     }
+  } else if (action == "vt") {
+    if (!vt_) throw std::runtime_error("scenario line " + std::to_string(event.line) + ": vt needs --lo on this port");
+    vt_->apply(event);
   } else if (action == "spe_ppm") {
     for (Group* group : targets) group->spe_ppm = std::stod(event.args.at(0));
   } else if (action == "c2") {
@@ -219,11 +223,24 @@ uint8_t FrameBuilder::flip_bits(uint8_t value, int count) {
   return value;
 }
 
+// VT-structured byte of a slot of the low-order lane, or -1
+int FrameBuilder::lane_byte(const Group& group) {
+  if (!vt_ || group.head % 16 != config_.lo_lane() || group.uneq) return -1;
+  const int row_bytes = 87 * group.size;
+  const int column = group.b % row_bytes;
+  const int round = group.head / 16 + 16 * (column % group.size);
+  return vt_->byte(round, group.spe, column / group.size, group.b / row_bytes);
+}
+
 uint8_t FrameBuilder::stream_byte(Group& group) {
   const int row_bytes = 87 * group.size;
   const int column = group.b % row_bytes;
+  const int lane_value = lane_byte(group);
+  const bool lane = vt_ && group.head % 16 == config_.lo_lane();
   uint8_t value;
-  if (column == 0) {
+  if (lane_value >= 0) {
+    value = static_cast<uint8_t>(lane_value);
+  } else if (column == 0) {
     switch (group.b / row_bytes) {
       case kJ1: value = group.uneq ? 0 : static_cast<uint8_t>(group.j1[group.j1_index++ % group.j1.size()]); break;
       case kB3:
@@ -232,7 +249,9 @@ uint8_t FrameBuilder::stream_byte(Group& group) {
         break;
       case kC2: value = group.uneq ? 0 : group.c2; break;
       case kG1: value = group.g1; break;
-      case kH4: value = group.uneq ? 0 : static_cast<uint8_t>(0xFC | (group.spe & 3)); break;
+      case kH4:
+        value = group.uneq ? 0 : lane ? vt_->h4(group.head / 16, group.spe) : static_cast<uint8_t>(0xFC | (group.spe & 3));
+        break;
       default: value = 0; break;
     }
   } else if (group.uneq || fixed_stuff(column, group.size)) {

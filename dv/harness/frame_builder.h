@@ -2,12 +2,14 @@
 #pragma once
 
 #include <cstdint>
+#include <memory>
 #include <string>
 #include <vector>
 
 #include "rng.h"
 #include "sonet.h"
 #include "stim.h"
+#include "vt_builder.h"
 
 namespace aoh {
 
@@ -71,6 +73,7 @@ class FrameBuilder {
   uint8_t overhead_byte(uint64_t frame, int row, int col, int p);
   uint8_t flip_bits(uint8_t value, int count);
   Group* group_of_slot(int slot);
+  int lane_byte(const Group& group);
 
   const RunConfig& config_;
   int port_;
@@ -84,6 +87,7 @@ class FrameBuilder {
   uint8_t b1_bip_ = 0;
   uint64_t justifications_ = 0;
   std::vector<Cut> cuts_;
+  std::unique_ptr<VtBuilder> vt_;
 
   // Section and line overhead sent
   std::string j0_;

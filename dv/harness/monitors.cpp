@@ -140,7 +140,7 @@ void PayloadTracker::spe_byte(int slot, uint8_t value, uint64_t frame) {
     return;
   }
   const int column = b % (87 * state.size);
-  if (column == 0 || fixed_stuff(column, state.size)) return;
+  if (column == 0 || fixed_stuff(column, state.size) || state.structured) return;
 
   // Skip the drop bytes of a disturbed slot until its quiet frames are over. A
   // silent pointer jump is only accepted at the third new pointer, so the

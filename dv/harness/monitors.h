@@ -35,6 +35,9 @@ class PayloadTracker {
   // Count or drop the held errors of a slot at its next pointer
   void settle(int slot, bool excused);
 
+  // Check only the SPE length of a slot whose bytes carry VT structure
+  void structured(int slot) { slots_[slot].structured = true; }
+
   uint64_t bytes_checked() const { return bytes_checked_; }
   uint64_t byte_errors() const { return byte_errors_; }
   uint64_t sequence_breaks() const { return sequence_breaks_; }
@@ -64,6 +67,7 @@ class PayloadTracker {
     int cut_spe = -1;
     int cut_index = -1;
     int marked = 0;
+    bool structured = false;
   };
 
   void error(const char* what, int slot, uint64_t frame);

@@ -57,6 +57,20 @@ std::vector<int> group_entries(CType type, int entry, LineMode mode) {
   return entries;
 }
 
+// Enable one low-order lane and give its map entries the type of its mapping
+void lo_lane_option(const std::string& text, RunConfig& config) {
+  const size_t colon = text.find(':');
+  if (colon == std::string::npos) throw std::runtime_error("--lo needs PORT:STS48");
+  config.lo_port = std::stoi(text.substr(0, colon));
+  config.lo_sts48 = std::stoi(text.substr(colon + 1));
+  if (config.mode == LineMode::x1_768) config.lo_port = 0;
+  const int lanes = config.mode == LineMode::x1_768 ? 16 : 4;
+  if (config.lo_port >= config.ports() || config.lo_sts48 < 0 || config.lo_sts48 >= lanes)
+    throw std::runtime_error("--lo out of range");
+  const CType type = config.standard[config.lo_port] == Std::sdh ? CType::sts3c : CType::sts1;
+  for (int r = 0; r < 16; ++r) config.map[16 * config.lo_lane() + r] = type;
+}
+
 }  // namespace
 
 void parse_map(const std::string& text, RunConfig& config) {
@@ -196,7 +210,8 @@ void load_scenario(const std::string& path, RunConfig& config) {
     static const char* known[] = {"ptr",  "spe_ppm", "c2",  "g1",       "uneq",     "b3",    "j1",   "j0",
                                   "ais_l", "rdi_l",  "k1",  "k2",       "s1",       "m1",    "m0",   "oof",
                                   "b1",   "b2",      "los", "slip",     "ber",      "rx_reset", "tx_reset",
-                                  "write", "read",   "pm",  "xc_swap",  "check",    "xc",    "bermon", "txoh"};
+                                  "write", "read",   "pm",  "xc_swap",  "check",    "xc",    "bermon", "txoh",
+                                  "vt"};
     bool found = false;
     for (const char* name : known) found = found || event.action == name;
     if (!found) throw std::runtime_error(path + ":" + std::to_string(line) + ": unknown action '" + event.action + "'");
@@ -207,7 +222,8 @@ void load_scenario(const std::string& path, RunConfig& config) {
 std::string usage() {
   return "usage: aoh_sim [--ports 4x192|1x768] [--std sonet,sdh,...] [--frames N] [--ber X] [--seed N]\n"
          "               [--map LIST] [--ppm RX,TX] [--rx-phase WORD,...] [--scenario NAME|random] [--port N] [--sts N]\n"
-         "               [--vote 8of10|majority,...] [--pm-frames N] [--progress N] [--quiet]\n";
+         "               [--vote 8of10|majority,...] [--pm-frames N] [--progress N] [--quiet]\n"
+         "               [--lo PORT:STS48 [--lo-alarm]]\n";
 }
 
 Options parse_options(int argc, char** argv) {
@@ -217,6 +233,7 @@ Options parse_options(int argc, char** argv) {
   std::string vote_text;
   std::string ppm_text;
   std::string phase_text;
+  std::string lo_text;
   for (int i = 1; i < argc; ++i) {
     const std::string name = argv[i];
     auto value = [&]() -> std::string {
@@ -245,6 +262,8 @@ Options parse_options(int argc, char** argv) {
     else if (name == "--progress") options.progress_frames = std::stoull(value());
     else if (name == "--scenario-dir") options.scenario_dir = value();
     else if (name == "--quiet") options.quiet = true;
+    else if (name == "--lo") lo_text = value();
+    else if (name == "--lo-alarm") config.lo_alarm = true;
     else if (name == "--help" || name == "-h") throw std::runtime_error(usage());
     else if (name.rfind("+verilator", 0) == 0) continue;
     else throw std::runtime_error("unknown option " + name + "\n" + usage());
@@ -298,6 +317,8 @@ Options parse_options(int argc, char** argv) {
 
   config.map.fill(CType::sts1);
   if (!options.map_text.empty()) parse_map(options.map_text, config);
+  if (!lo_text.empty()) lo_lane_option(lo_text, config);
+  if (config.lo_alarm && config.lo_port < 0) throw std::runtime_error("--lo-alarm needs --lo");
   return options;
 }
 

@@ -67,6 +67,17 @@ struct RunConfig {
   // Receive word at which each port's first whole frame begins, 0 for a random start
   std::array<int, kPorts> rx_phase{};
 
+  // Low-order lane enabled by --lo, -1 when none
+  int lo_port = -1;
+  int lo_sts48 = 0;
+
+  // Also check the VT side of the alarm and PM units and the transmit V5 (--lo-alarm)
+  bool lo_alarm = false;
+  int lo_lane() const {
+    if (lo_port < 0) return -1;
+    return mode == LineMode::x1_768 ? (lo_sts48 % 4) * 4 + lo_sts48 / 4 : 4 * lo_port + lo_sts48;
+  }
+
   int ports() const { return mode == LineMode::x1_768 ? 1 : kPorts; }
   int sts_per_port() const { return mode == LineMode::x1_768 ? 768 : 192; }
 };
