@@ -20,6 +20,7 @@
 #include "rng.h"
 #include "serdes.h"
 #include "verilated.h"
+#include "vt_agent.h"
 
 #if __has_include("aoh_model.h")
 #include "aoh_model.h"
@@ -80,6 +81,12 @@ class Harness {
     tx_monitor_.source_head = [this](int slot) { return model_.source_head(slot); };
 #endif
     axi_.on_complete = [this](const AxiAccess& access) { axi_done(access); };
+    if (config_.lo_port >= 0) {
+      for (int round = 0; round < kRounds; ++round) {
+        drop_monitor_.payload.structured(16 * round + config_.lo_lane());
+        tx_monitor_.payload.structured(16 * round + config_.lo_lane());
+      }
+    }
   }
 
   int run();
@@ -110,6 +117,7 @@ class Harness {
   AxiDriver axi_;
   RegisterAgent regs_{config_, axi_};
   PlanAgent plan_agent_{config_, axi_};
+  VtAgent vt_agent_{config_, axi_};
 #if AOH_HAVE_MODEL
   aoh_model::Model model_;
 #endif
@@ -189,12 +197,14 @@ void Harness::frame_started(int port, uint64_t frame) {
     progress(frame);
     if (regs_.configured) regs_.poll();
   }
+  if (frame > 0 && regs_.configured) vt_agent_.poll(frame);
   plan_agent_.frame(frame);
 
   // Scenario events that act on the harness rather than on the line
   for (const auto& event : config_.events) {
     if (event.frame != frame) continue;
     disturb_payload(event);
+    vt_agent_.event(event);
     const bool probe = event.args.size() > 1 && event.args[1] == "probe";
     if (plan_agent_.handles(event)) {
       plan_agent_.start(event, frame);
@@ -428,6 +438,7 @@ void Harness::rx_edge() {
   const uint16_t ais = top_->drop_ais;
   if (!rx_in_reset_) drop_monitor_.word(drop, spe, j1, ais, tag);
 #if AOH_HAVE_MODEL
+  model_.drop_v5(top_->drop_v5);
   model_.drop_word(drop, spe, j1, ais, tag);
   model_.rx_reset(rx_in_reset_);
   for (int port = 0; port < kPorts; ++port) {
@@ -547,6 +558,7 @@ void Harness::tx_edge(uint8_t sdcc_ready, uint8_t ldcc_ready) {
   if (configure_at_ && tx_.cycles == configure_at_) {
     configure_at_ = 0;
     regs_.configure();
+    vt_agent_.configure();
   }
 
   // Offer DCC bytes on every port, two of three cycles
@@ -578,6 +590,7 @@ int Harness::run() {
     if (!final_requested_ && serdes_.frames_started(0) > config_.frames + 1) {
       final_requested_ = true;
       regs_.final_reads();
+      vt_agent_.final_reads();
     }
     if (rx_.cycles > limit || tx_.cycles > limit) {
       watchdog = true;
@@ -691,6 +704,7 @@ int Harness::run() {
   if (axi_.timeouts) fail("AXI: " + axi_.first_error);
   regs_.print_summary();
   plan_agent_.print_summary();
+  vt_agent_.print_summary();
   for (const auto& reason : plan_agent_.failures()) fail("plan check: " + reason);
   if (!regs_.id_ok) fail("ID register did not read back its value");
 

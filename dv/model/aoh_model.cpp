@@ -70,6 +70,9 @@ struct Model::ReceiveSink : PayloadSink {
   void spe(int slot, uint8_t byte, bool j1) override {
     const uint16_t entry = static_cast<uint16_t>(byte | (j1 ? kJ1 : 0));
 
+    if (model->vt_->lane_slot(slot))
+      model->vt_->line_byte(slot, byte, j1, model->rx_ports_[port]->held(), model->rx_cycle_);
+
     // The drop bus carries no marks while the port is held
     auto& queue = expected[slot];
     if (model->rx_ports_[port]->held()) {
@@ -84,6 +87,7 @@ struct Model::ReceiveSink : PayloadSink {
   }
 
   void resync(int slot) override {
+    if (model->vt_->lane_slot(slot)) model->vt_->resync(slot);
     expected[slot].clear();
     drop_synced[slot] = false;
     history[slot][written[slot]++ % kHistory] = kBreak;
@@ -131,6 +135,7 @@ struct Model::TransmitSink : PayloadSink {
 
   void spe(int slot, uint8_t byte, bool j1) override {
     const uint16_t entry = static_cast<uint16_t>(byte | (j1 ? kJ1 : 0));
+    if (model->vt_->lane_slot(slot)) model->vt_->tx_byte(slot, byte, j1, model->tx_cycle_, model->rx_cycle_);
     if (model->sncp_->local(slot, model->tx_cycle_)) return;
     const int source = model->source_of(slot);
     if (model->port_of(source) >= static_cast<int>(model->rx_sinks_.size())) return;
@@ -191,6 +196,7 @@ struct Model::TransmitSink : PayloadSink {
   }
 
   void resync(int slot) override {
+    if (model->vt_->lane_slot(slot)) model->vt_->tx_resync(slot);
     synced[slot] = false;
     lookahead[slot].clear();
   }
@@ -223,6 +229,7 @@ struct Model::TransmitSink : PayloadSink {
 };
 
 Model::Model(const aoh::RunConfig& config) : config_(config) {
+  vt_ = std::make_unique<VtModel>(config);
   // Both copies of the configuration leave reset at the defaults
   defaults_ = config;
   defaults_.standard.fill(aoh::Std::sonet);
@@ -300,6 +307,11 @@ void Model::drop_word(const uint8_t data[16], uint16_t spe, uint16_t j1, uint16_
     const int port = aoh::lane_port(lane, config_.mode);
     if (port >= static_cast<int>(rx_sinks_.size())) continue;
     ReceiveSink& sink = *rx_sinks_[port];
+    if (vt_->lane_slot(slot)) {
+      vt_->drop_byte(slot, data[lane], (spe >> lane) & 1, (j1 >> lane) & 1, (drop_v5_ >> lane) & 1, (ais >> lane) & 1,
+                     rx_cycle_);
+      continue;
+    }
     if ((ais >> lane) & 1) {
       drop_tally_[slot].ais++;
       sink.drop_synced[slot] = false;
@@ -344,6 +356,7 @@ void Model::drop_word(const uint8_t data[16], uint16_t spe, uint16_t j1, uint16_
 
 void Model::rx_reset(bool asserted) {
   if (asserted && !rx_in_reset_) {
+    vt_->rx_reset();
     rx_reset_start_ = rx_cycle_;
     rx_pending_ = defaults_;
     rx_marked_.fill(false);
@@ -367,7 +380,7 @@ void Model::rx_reset(bool asserted) {
 
 void Model::dcc_rx(int, bool, uint8_t) {}
 
-void Model::pm_strobe(uint64_t) {}
+void Model::pm_strobe(uint64_t rx_cycle) { vt_->pm_strobe(rx_cycle); }
 
 void Model::tx_word(const uint8_t data[16]) {
   tx_cycle_++;
@@ -414,9 +427,10 @@ void Model::axi(bool write, uint32_t addr, uint32_t data, int resp, uint64_t tx_
   if (write && resp == 0 && region == AOH_REGION_TXOH) sncp_->txoh_write(addr & 0xffff, data, tx_cycle);
   if (region == AOH_REGION_XC && resp != 3) sncp_->axi(write, addr & 0xffff, data, resp, tx_cycle);
   if (!write && resp == 0) counter_read(addr, data, now);
+  vt_->axi(write, addr, data, resp, rx_cycle_);
 
   // Check the answers that the specification fixes
-  if (region == 15) {
+  if (region == 15 && config_.lo_port < 0) {
     axi_checked_++;
     if (resp != 3) fail(text.str() + " to the reserved region did not answer DECERR");
     return;
@@ -1242,6 +1256,7 @@ void Model::report(std::ostream& out) {
   for (int port = 0; port < config_.ports(); port++) oof_events += counts_[port].oof;
   out << "model: target 1 (model side): " << oof_events << " OOF events, " << settled_lop_ << " LOP after acquisition, "
       << settled_pointer_events_ << " pointer events after acquisition" << std::endl;
+  vt_->report(out);
   out << "model: " << failures_ << " failures" << std::endl;
 }
 

@@ -11,6 +11,7 @@
 
 #include "aoh_port.h"
 #include "aoh_sncp.h"
+#include "aoh_vt.h"
 #include "stim.h"
 
 namespace aoh_model {
@@ -49,6 +50,7 @@ class Model {
   // Receive clock
   void rx_word(const uint8_t data[16], uint8_t los_mask);
   void drop_word(const uint8_t data[16], uint16_t spe, uint16_t j1, uint16_t ais, const uint32_t tag[4]);
+  void drop_v5(uint16_t v5) { drop_v5_ = v5; }
   void rx_reset(bool asserted);
   void dcc_rx(int port, bool line, uint8_t byte);
   void pm_strobe(uint64_t rx_cycle);
@@ -63,7 +65,7 @@ class Model {
 
   // Results
   void report(std::ostream& out);
-  uint64_t failures() const { return failures_ + sncp_->failures(); }
+  uint64_t failures() const { return failures_ + sncp_->failures() + vt_->failures(); }
   int source_head(int slot) const { return sncp_->source_head(slot); }
   const PortCounts& counts(int port) const { return counts_[port]; }
   const std::vector<DefectEvent>& defects() const { return defects_; }
@@ -275,6 +277,10 @@ class Model {
 
   // Cross-connect sources of the transmit slots
   std::unique_ptr<SncpModel> sncp_;
+
+  // Low-order lane
+  std::unique_ptr<VtModel> vt_;
+  uint16_t drop_v5_ = 0;
   int source_of(int slot) const { return sncp_->source(slot); }
   int port_of(int slot) const { return aoh::lane_port(slot % 16, config_.mode); }
 };
