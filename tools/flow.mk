@@ -1,7 +1,11 @@
 # Tool commands of the flow
 
-# Unit testbenches run in the simulator; {flist} {top} {seed} {args} are filled in per test
-SIM_UNIT_CMD ?= poppy sim --threads 1 -f {flist} --top {top} --seed {seed} -initreg random:{seed} {args}
+# Unit testbenches run in the simulator; {flist} {top} {seed} {args} are filled in per test.
+# One build thread saves about a fifth of the CPU time of a short test, and the
+# cache under build/ of the working folder keeps the compiled testbench for the
+# next test of the same unit. The cache holds one entry per testbench and is
+# checked against the sources, so a mutant copy builds anew in its own folder.
+SIM_UNIT_CMD ?= poppy sim --threads 1 --build-threads 1 --cache build/sim_cache -f {flist} --top {top} --seed {seed} -initreg random:{seed} {args}
 
 # Compile a unit testbench only, to tell a build error from a test failure
 SIM_UNIT_BUILD_CMD ?= poppy sim --lint-only -f {flist} --top {top}
