@@ -34,8 +34,10 @@ Test lists
        and does not fail ``make test``, and a listed run that passes is
        reported with a note. ``--frames`` is ignored when runs are matched.
    * - ``dv/mutants/mutants.tsv``
-     - The one-line RTL faults, each with the unit test list that must catch
-       it.
+     - The one-line RTL faults, each with the unit test that must catch it
+       (``<unit>/<name>/<seed>`` of that unit's ``tests.list``). A row that
+       gives only the unit runs the whole list until a test fails, as a newly
+       drawn row does until its test is chosen.
 
 ``make test`` runs everything in one pool of ``JOBS`` slots (``nproc`` by
 default), longest first. The pool builds each harness it needs, starts a

@@ -96,7 +96,11 @@ def top_jobs(top_list, builds):
     return jobs
 
 
-def suite_seconds(suite):
+def suite_seconds(test):
+    # A mutant row names one test as suite/name/seed, or a whole suite
+    suite = test.split("/")[0]
+    if "/" in test:
+        return UNIT_SECONDS.get(suite, 9)
     path = os.path.join(ROOT, "dv", "tb", suite, "tests.list")
     return UNIT_SECONDS.get(suite, 9) * len(read_list(path)) if os.path.exists(path) else 0
 

@@ -121,7 +121,9 @@ def draw(unit):
     return 0
 
 
-def tests_of(suite, unit_cmd, seed_limit=None):
+def tests_of(test, unit_cmd):
+    # A row names one test as suite/name/seed, or a whole suite by its name
+    suite, _, wanted = test.partition("/")
     tb_dir = os.path.join("dv", "tb", suite)
     commands = []
     with open(os.path.join(ROOT, tb_dir, "tests.list")) as handle:
@@ -130,6 +132,8 @@ def tests_of(suite, unit_cmd, seed_limit=None):
             if not line:
                 continue
             words = line.split()
+            if wanted and wanted != f"{words[0]}/{words[1]}":
+                continue
             args = " ".join([f"+test={words[0]}", f"+seed={words[1]}"] + words[2:])
             commands.append(unit_cmd.format(flist=os.path.join(tb_dir, "tb.f"), top=f"tb_{suite}",
                                             seed=words[1], args=args))
@@ -142,6 +146,7 @@ def run_mutant(row, unit_cmd, build_cmd, lint_cmd, timeout):
     os.makedirs(work)
     for folder in ("rtl", "dv", "include"):
         shutil.copytree(os.path.join(ROOT, folder), os.path.join(work, folder))
+    os.makedirs(os.path.join(work, "build"))
 
     # Apply the fault to the copy only
     target = os.path.join(work, row["file"])
@@ -156,19 +161,23 @@ def run_mutant(row, unit_cmd, build_cmd, lint_cmd, timeout):
         handle.writelines(lines)
 
     # A mutant that fails the project's lint or the testbench compile does not build
-    suite = row["test"]
+    suite = row["test"].split("/")[0]
     flist = os.path.join("dv", "tb", suite, "tb.f")
+    commands = tests_of(row["test"], unit_cmd)
+    if not commands:
+        return row, "NOTEST", f"{row['test']} is not in the test list"
     for command in (lint_cmd, build_cmd.format(flist=flist, top=f"tb_{suite}")):
         built = subprocess.run(command, shell=True, cwd=work, capture_output=True, text=True)
         if built.returncode != 0:
             return row, "NOBUILD", (built.stdout[-300:] + built.stderr[-300:]).replace("\n", " ")
-    for command in tests_of(suite, unit_cmd):
+    for command in commands:
         try:
             result = subprocess.run(command, shell=True, cwd=work, capture_output=True, text=True, timeout=timeout)
         except subprocess.TimeoutExpired:
             return row, "TIMEOUT", command
         if result.returncode != 0:
-            return row, "KILLED", command.split("+test=")[1].split()[0]
+            name, seed = (command.split(f"+{key}=")[1].split()[0] for key in ("test", "seed"))
+            return row, "KILLED", f"{suite}/{name}/{seed}"
     # A survivor with an equivalence proof in dv/mutants/proofs counts when the proof holds
     if os.path.exists(os.path.join(ROOT, "dv", "mutants", "proofs", f"m{row['id']}.eqy")):
         proof = subprocess.run([sys.executable, os.path.join(ROOT, "dv", "mutants", "proofs", "prove.py"), row["id"],
@@ -176,7 +185,7 @@ def run_mutant(row, unit_cmd, build_cmd, lint_cmd, timeout):
         if proof.returncode == 0:
             return row, "PROVED", "equivalent by its eqy proof"
         return row, "SURVIVED", "its eqy proof did not hold"
-    return row, "SURVIVED", "every test of the suite passed"
+    return row, "SURVIVED", "every test run passed"
 
 
 def run(unit_cmd, build_cmd, lint_cmd, jobs, timeout, units, ids):
