@@ -402,7 +402,8 @@
   // J2 trace: TIM-V raised and cleared, TRACE_STABLE and the accepted trace
   task automatic test_j2();
     int len = trace_len();
-    int raise_mf = WARM + 4 * len + 6;
+    // TIM-V is declared at the third complete message, and the first starts ten multiframes in
+    int raise_mf = WARM + 3 * len + 6;
     pick_targets(4);
     foreach (targets[k]) begin
       tx_j2_pos[targets[k]] = len - 10;
