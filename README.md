@@ -111,7 +111,8 @@ are pessimistic and speeds are given per CPU second.
 | Target 3: ±100 ppm, 256 frames | +100,−100 ppm (seed 13): no slip, 27,648 transmit decrements, every one of 768 heads within one justification of the model's ideal store, and the run passes. −100,+100 ppm (seed 14): no slip and three ports within one, but every head of port 3 sent 36 increments against 39, so the target is missed there and the run is listed | `make test` |
 | SNCP, bank copy and add groups | `sncp_sf`, `sncp_sd_hold` and `sncp_group` fail on the present RTL and are listed in `doc/known-issues.rst`. In them the bank copy, the writes refused during a copy or a pending swap, the map reads and the STS-3c add group set by its head alone agreed with the model | `make test` |
 | Synthesis, whole block assembled from the units | 2,257,523 cells, 653,984 flops, 472 macros (3.87 Mbit), 472,462 µm². Worst setup slack by the layout estimate +10 ps on both clocks. Before buffering the slow-corner slack is negative in most units (see `doc/known-issues.rst`) | `make synth` |
-| Mutants | 27 rows in `dv/mutants/mutants.tsv`. All 27 pass in CI: each is killed by its unit tests, or is one of the rows that the table records as proved equivalent or waived | `make test` in CI |
+| Mutants | 27 rows in `dv/mutants/mutants.tsv`. All 27 pass in CI: each is killed by the unit test that its row names, or is one of the rows that the table records as proved equivalent or waived | `make test` in CI |
+| Unit test and mutant CPU time | The CI run below spent about 4,100 CPU s on unit tests and 3,632 s on mutants. With one build thread and the compile cache of `tools/flow.mk` the `xc` testbench takes 209 CPU s instead of 283, and `lo/j2/1` (run alone with the unit command) takes 212 s instead of 261 with its shorter run. The proofs of mutants 10 and 22 take 59 and 44 s instead of 181 and 231, and mutants 8, 10, 11, 18, 22 and 23, which took 2,102 s in that CI run, take 509 s together. Each mutant still lints the whole design, about 37 CPU s | `python3 dv/run_tests.py --units xc --jobs 1`, `python3 dv/mutants/proofs/prove.py 22`, `make mutants JOBS=1` with `--ids 8 10 11 18 22 23` added |
 | Harness speed | about 2,800 receive cycles per CPU second (4 × STS-192, 8 frames, BER 1e-3) | `make speed` |
 | CI | 4,346 s of wall time and 29,677 s of CPU time in one pool of 8 jobs (the last run before this README, which failed one random run of the `nolo` build on a model fault fixed since). On two cores that CPU time alone is over four hours, far over the 60-minute budget and the 120-minute limit (`doc/known-issues.rst`) | `bash .ci/run` |
 
