@@ -48,8 +48,11 @@ SIM_MAKEFLAGS  := -MAKEFLAGS OPT_FAST=$(SIM_OPT_FAST) -MAKEFLAGS OPT_SLOW=$(SIM_
 TEST_BUILDS  ?= $(BUILD)
 TEST_STEPS   ?=
 TEST_MUTANTS ?= no
+
+# A mutant must elaborate in slang before its test runs. slang reads the whole design in
+# about a second, where the Verilator lint of every build stays in make lint.
 MUTANT_ARGS  := --unit-cmd '$(SIM_UNIT_CMD)' --build-cmd '$(SIM_UNIT_BUILD_CMD)' \
-                --lint-cmd '$(VERILATOR_LINT) -f rtl/aoh.f --top-module aoh_top'
+                --lint-cmd 'slang --quiet -f rtl/aoh.f --top aoh_top'
 
 .PHONY: all lint lint-format test test-units test-units-macros test-top elab synth mutants mutants-draw sim speed clean
 

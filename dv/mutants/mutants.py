@@ -160,7 +160,7 @@ def run_mutant(row, unit_cmd, build_cmd, lint_cmd, timeout):
     with open(target, "w") as handle:
         handle.writelines(lines)
 
-    # A mutant that fails the project's lint or the testbench compile does not build
+    # A mutant that fails to elaborate or the testbench compile does not build
     suite = row["test"].split("/")[0]
     flist = os.path.join("dv", "tb", suite, "tb.f")
     commands = tests_of(row["test"], unit_cmd)
