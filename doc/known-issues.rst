@@ -238,16 +238,16 @@ Weaknesses
        H4 and pointer defects at the end of each receive frame, so its drop
        check in the frame of a path defect can differ from the block.
    * - CI time on two cores
-     - About 95% of a top-level run is the simulator model of ``aoh_top``,
-       which runs at about 2,800 to 3,200 receive cycles per CPU second
-       (``make speed``). One ``.ci/run`` took 4,346 s of wall time and 29,677
-       s of CPU time on eight cores, with the two 256-frame runs (3,200 s
-       each) as the longest chain. On two cores the CPU time alone is over
-       four hours, far over the 60-minute budget and the 120-minute limit.
-       Compiler options and the harness's own C++ were tried and gave no
-       gain, because the harness and the model take about 4% of a run.
-       Closing the gap needs a faster model of the RTL or the target runs
-       moved out of the per-landing CI.
+     - Most of a top-level run is the simulator model of ``aoh_top``, which
+       runs at about 5,900 to 7,500 receive cycles per CPU second
+       (``make speed``). One ``.ci/run``, taken when the model ran at about
+       3,000, took 4,346 s of wall time and 29,677 s of CPU time on eight
+       cores, with the two 256-frame runs (3,200 s each) as the longest
+       chain. On two cores that CPU time alone was over four hours, and CI
+       has not been timed again since. Compiler options (``-O2`` for the model
+       code, ``--x-assign fast``) and the harness's own C++ gave no gain.
+       Closing the gap needs a still faster model of the RTL or the target
+       runs moved out of the per-landing CI.
    * - TIM-V and ``TRACE_STABLE`` of the VTs
      - The two 1,344-bit vectors stay in flops outside the trace engine's state
        RAM. In that RAM they would need a third read port, because the overhead

@@ -112,7 +112,7 @@ are pessimistic and speeds are given per CPU second.
 | SNCP, bank copy and add groups | `sncp_sf`, `sncp_sd_hold` and `sncp_group` fail on the present RTL and are listed in `doc/known-issues.rst`. In them the bank copy, the writes refused during a copy or a pending swap, the map reads and the STS-3c add group set by its head alone agreed with the model | `make test` |
 | Synthesis, whole block assembled from the units | 2,257,523 cells, 653,984 flops, 472 macros (3.87 Mbit), 472,462 µm². Worst setup slack by the layout estimate +10 ps on both clocks. Before buffering the slow-corner slack is negative in most units (see `doc/known-issues.rst`) | `make synth` |
 | Mutants | 27 rows in `dv/mutants/mutants.tsv`. All 27 pass in CI: each is killed by its unit tests, or is one of the rows that the table records as proved equivalent or waived | `make test` in CI |
-| Harness speed | about 2,800 receive cycles per CPU second (4 × STS-192, 8 frames, BER 1e-3) | `make speed` |
+| Harness speed | about 5,900 to 7,500 receive cycles per CPU second (4 × STS-192, 8 frames, BER 1e-3), depending on the load of the shared machine | `make speed` |
 | CI | 4,346 s of wall time and 29,677 s of CPU time in one pool of 8 jobs (the last run before this README, which failed one random run of the `nolo` build on a model fault fixed since). On two cores that CPU time alone is over four hours, far over the 60-minute budget and the 120-minute limit (`doc/known-issues.rst`) | `bash .ci/run` |
 
 ## Layout
