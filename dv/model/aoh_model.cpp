@@ -658,7 +658,15 @@ bool Model::transmit_running(int port) const {
 void Model::declare_slot(int port, int slot, const std::string& name, double time_ns, bool watch_h1) {
   if (!rx_slot_armed_[slot] || !transmit_running(port)) return;
   const Rules& rules = rx_ports_[port]->rules();
-  const bool already = tx_sinks_[port]->ones_active[slot];
+
+  // Take the action as seen when an output that carries the input is all ones already,
+  // because its onset came before the frame record that declares
+  bool already = false;
+  for (int output = 0; output < aoh::kSlots; output++) {
+    const int output_port = port_of(output);
+    if (output_port < config_.ports() && source_of(output) == slot && tx_sinks_[output_port]->ones_active[output])
+      already = true;
+  }
   pending_actions_.push_back({port, slot, name, time_ns, rules.ais_bound_frames * kFrameNs, already, false});
   if (already) actions_checked_++;
   rx_slot_armed_[slot] = false;
