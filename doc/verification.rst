@@ -44,6 +44,63 @@ receive cycles, wall time and CPU time. CI runs the same pool with the lint
 and synthesis lint steps, the ``default``, ``nolo`` and ``noxc`` builds and the
 mutants.
 
+Scenario runs
+-------------
+
+A scenario run is as long as its checks need and no longer, because the
+simulator takes about 13 CPU seconds a frame (``make speed``). The length is
+the frame of the last event, plus the longest entry or exit time that the
+scenario checks, plus two frames. The times come from the specification, for
+example 24 frames of OOF for LOF and 24 frames in frame to clear it, 8 frames for
+LOP-P, 3 equal pointers to leave LOP-P or AIS-P, 5 frames (SONET) or 3 frames
+(SDH) for AIS-L and RDI-L, and the transmit AIS bound of one or two frames.
+The ports are in frame with valid pointers from frame 5, so events can start
+there. A map swap must not take effect before that, because a head then still
+sends the all-ones H1H2 of start-up where the model looks for its NDF. When you
+move the events of a scenario, every check it had must still fall inside the
+run, and the run must be repeated.
+
+AIS timing sweep
+----------------
+
+The run ``ais_timing_sweep`` places LOP-P declarations at every offset from 0
+to 399 cycles before the transmit H1 of an output head that carries the
+declared input. The offset is counted from the input slot's own H2 in the frame
+of the declaration to the output head's next H1, in whole cycles. Each
+declaration is one NDF, three normal pointers and eight NDF with the same
+offset, so that the LOP window restarts at a known frame and LOP-P is declared
+at the eighth NDF.
+
+Three means spread the offsets:
+
+* At +100,−100 ppm the receive frame moves 7.78 cycles a frame against the
+  transmit frame.
+* ``--rx-phase`` places each port 100 cycles further from the H1 than the one
+  before, so each port covers one quarter of the range in 14 frames.
+* The cross-connect map sends each declaring input to an output head 0 to 7
+  rounds later (``xc map``, working mode, swapped in at frame 5), which adds 0
+  to 7 cycles. In each of the frames 17 to 30 every port declares on eight
+  inputs, one for each round difference, so the offsets of one frame lie one
+  cycle apart and overlap the next frame's. Port 0 also sends inputs to heads
+  1 to 32 rounds earlier in its first four frames, which fill the offsets
+  below its first one.
+
+The phases in ``dv/tests/top.list`` were found with a short run of the same
+scenario, which gave the offset of each port's first declaration. Moving a
+port's ``--rx-phase`` by one word moves its offsets by one cycle the other way,
+so you must repeat that step when the receive or transmit latency of the block
+changes.
+
+The scenario line ``ais_sweep 0 399`` names the offsets that the run must reach.
+The model prints the offsets reached and the lowest and highest of each port,
+and the run fails when an offset of the range is missing. Each declaration
+must give all-ones H1H2 at the output head's first H1 when that H1 comes at
+least 300 cycles after the declaration (status latency, column delays and
+margin), and at the second H1 otherwise, and the first all-ones byte within
+the AIS bound of the behavior table. An output head that the map or the
+selector has moved to another input is not expected to send the AIS of the
+declared input.
+
 Random runs
 -----------
 
