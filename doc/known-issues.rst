@@ -101,30 +101,13 @@ fails because the block differs from the specification.
        cycles after an AIS declaration. These checks came with the transmit
        source tracking and the early all-ones judgement of this landing, and
        whether the model or the block is wrong was not examined.
-   * - ``sncp_sd_hold``
-     - ``SEL_SF`` and ``SEL_SD`` read 0 during 8 and 2 B3 violations per
-       frame with a window of 1, and neither head switches. The scenario gives
-       no PM strobe edge, and the integrators of ``aoh_bermon`` start only at
-       the first accepted edge (bermon section, "Seconds"), so the block
-       follows the specification here and the scenario and the model must add
-       the edge. The bermon unit test ``excdeg_stream`` shows EXC and DEG with
-       the same settings after an edge.
-   * - ``sncp_sf``
-     - After the selector fix of this landing (SF from the server defects,
-       alarm unit test ``sel_ones``) the run still fails. Output head 320
-       moves to its protect input 7.7 frames after the model expects, head
-       512 changes source without NDF, and heads 0 and 320 send normal H1H2
-       after the model's AIS declaration of their working input. The last
-       check does not follow the selection, so the model is wrong there. A
-       swap into SNCP mode was also seen to mark heads with NDF although their
-       source stays. The xc unit test ``sncp_entry`` repeats that swap and
-       sees no source change mark, and the cause was not found.
    * - ``sncp_group``
-     - The only mismatches left after the selector fix are the STS-3c head 0
-       sending normal H1H2 after the AIS declaration of its working input.
-       The model's AIS check does not follow the SNCP selection. Members follow
-       the head, and the STS-3c add group set by its head alone passes its
-       check.
+     - The model now follows the SNCP selection and finds no mismatch. The
+       transmit payload tracker of the harness failed the run with SPE length
+       errors on the STS-3c add group (slot 16 and its members from frame 12),
+       because it judged the SPE length of slots whose add bytes it does not
+       count. The tracker now leaves those slots alone, and the run is not
+       repeated with that change yet.
 
 Weaknesses
 ----------
@@ -178,6 +161,14 @@ Weaknesses
    * - Transmit J2 traces on SDH ports
      - Each VT keeps 64 bytes, of which an SDH port sends 16, so a quarter of
        the 688 kbit trace RAM serves SONET only.
+   * - NDF after a swap into SNCP mode
+     - In ``sncp_sf`` and ``sncp_sd_hold`` every head that the swap at frame 4
+       puts into SNCP mode sends NDF at the H1 of the next frame, although its
+       source stays (xc section, "Source change marking"). The model logs it
+       but does not fail it, because a new pointer in the first 8 transmit
+       frames is excused as start-up recentering, so both runs pass with it.
+       The xc unit test ``sncp_entry`` checks ``src_change`` on the H1H2 bytes
+       only, and the cause is not found.
    * - SNCP prediction of the model
      - The model knows a declaration only to within a span (AIS-P and LOP-P
        from the H2 byte of their frame to one row later, EXC, DEG and port
@@ -187,7 +178,12 @@ Weaknesses
        cross a snapshot, the model keeps both outcomes and takes the one
        that the line shows by its NDF. The line EXC and DEG, DEG(EB) and
        ``rx_lost`` are not modelled as conditions, and the add group check
-       counts add requests per member but does not compare the add bytes.
+       counts add requests per member but does not compare the add bytes. An
+       all-ones H1 at a frame where the source may change tells the outcomes
+       apart only when the payload does, so the model then keeps both. The
+       path integrators start at the first PM edge, and their window is
+       counted from the first errored record, so a window longer than one
+       frame can be placed one record apart from the block's.
    * - Map change in the transmit domain
      - The transmit copy of the concatenation map switches at the transmit
        frame boundary, up to a frame apart from the receive copy, so a group's
