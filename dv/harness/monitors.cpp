@@ -105,7 +105,9 @@ void PayloadTracker::line_step(Slot& state) {
 
 void PayloadTracker::spe_start(int slot, uint64_t frame) {
   Slot& state = slots_[slot];
-  if (frame < state.blind_until) return;
+
+  // Leave the length of an add slot alone, because its bytes are not counted either
+  if (frame < state.blind_until || state.head < 0) return;
   if (state.follow) {
     // Leave the line order once the cut is passed and a mark starts a line SPE
     line_step(state);
