@@ -103,40 +103,13 @@ fails because the block differs from the specification.
        cycles after an AIS declaration. These checks came with the transmit
        source tracking and the early all-ones judgement of this landing, and
        whether the model or the block is wrong was not examined.
-   * - ``sncp_sd_hold``
-     - ``SEL_SF`` and ``SEL_SD`` read 0 during 8 and 2 B3 violations per
-       frame with a window of 1, and neither head switches. The scenario gives
-       no PM strobe edge, and the integrators of ``aoh_bermon`` start only at
-       the first accepted edge (bermon section, "Seconds"), so the block
-       follows the specification here and the scenario and the model must add
-       the edge. The bermon unit test ``excdeg_stream`` shows EXC and DEG with
-       the same settings after an edge. With a ``pm`` event at receive frame 6
-       added to the scenario the run passes. Head 0 leaves its working input
-       2.47 frames after EXC and head 256 2.93 frames after DEG (bound 3.007
-       with ``HOLD_OFF`` 2), both return after WTR, and ``SWITCH_COUNT`` reads
-       2 for both.
-   * - ``sncp_sf``
-     - The cross-connect follows the specification in this run. Head 320
-       gets another working input by the swap of receive frame 12, which is
-       no selector switch and must not be timed as one, and head 512 switches
-       to a protect input in AIS-P, whose all-ones H1H2 carries no NDF (xc
-       section "Switch time"). A model that takes both into account leaves
-       six mismatches, all from its AIS check of heads 0, 256 and 320, which
-       send normal H1H2 from their protect inputs after the AIS declaration
-       of their working inputs. That check does not follow the SNCP
-       selection. The NDF of heads 0, 256, 320 and 512 one frame after the
-       swap into SNCP mode is the start-up NDF that every head of every port
-       sends in that frame, not a source change.
    * - ``sncp_group``
-     - The model's mismatches are the STS-3c head 0 and the STS-12c head 1
-       sending normal H1H2 from their protect inputs after the AIS
-       declaration of their working inputs. The model's AIS check does not
-       follow the SNCP selection. Both heads switch 0.62 frame after the
-       declaration (bound 1.007), and members follow the head. The add
-       group of slot 16 passes the model's add request check, but the
-       harness's transmit payload tracker reports 42 SPE length errors on
-       it from frame 12, after its pointer went from 493 to 522 with NDF
-       in frame 10. That was not examined.
+     - The model now follows the SNCP selection and finds no mismatch. The
+       transmit payload tracker of the harness failed the run with SPE length
+       errors on the STS-3c add group (slot 16 and its members from frame 12),
+       because it judged the SPE length of slots whose add bytes it does not
+       count. The tracker now leaves those slots alone, and the run is not
+       repeated with that change yet.
 
 Weaknesses
 ----------
@@ -191,6 +164,14 @@ Weaknesses
    * - Transmit J2 traces on SDH ports
      - Each VT keeps 64 bytes, of which an SDH port sends 16, so a quarter of
        the 688 kbit trace RAM serves SONET only.
+   * - NDF after a swap into SNCP mode
+     - In ``sncp_sf`` and ``sncp_sd_hold`` every head that the swap at frame 4
+       puts into SNCP mode sends NDF at the H1 of the next frame, although its
+       source stays (xc section, "Source change marking"). The model logs it
+       but does not fail it, because a new pointer in the first 8 transmit
+       frames is excused as start-up recentering, so both runs pass with it.
+       The xc unit test ``sncp_entry`` checks ``src_change`` on the H1H2 bytes
+       only, and the cause is not found.
    * - SNCP prediction of the model
      - The model knows a declaration only to within a span (AIS-P and LOP-P
        from the H2 byte of their frame to one row later, EXC, DEG and port
@@ -200,7 +181,12 @@ Weaknesses
        cross a snapshot, the model keeps both outcomes and takes the one
        that the line shows by its NDF. The line EXC and DEG, DEG(EB) and
        ``rx_lost`` are not modelled as conditions, and the add group check
-       counts add requests per member but does not compare the add bytes.
+       counts add requests per member but does not compare the add bytes. An
+       all-ones H1 at a frame where the source may change tells the outcomes
+       apart only when the payload does, so the model then keeps both. The
+       path integrators start at the first PM edge, and their window is
+       counted from the first errored record, so a window longer than one
+       frame can be placed one record apart from the block's.
    * - Map change in the transmit domain
      - The transmit copy of the concatenation map switches at the transmit
        frame boundary, up to a frame apart from the receive copy, so a group's
