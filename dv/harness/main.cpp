@@ -137,6 +137,7 @@ class Harness {
   uint64_t tx_reset_length_ = 0;
   bool tx_probe_ = false;
   std::vector<std::string> failures_;
+  std::array<bool, kSlots> tx_waits_{};
 
   // Register events held back by a number of receive rows
   std::vector<std::pair<uint64_t, ScenarioEvent>> delayed_;
@@ -257,6 +258,7 @@ void Harness::disturb_payload(const ScenarioEvent& event) {
     drop_monitor_.payload.disturb(slot, drop_monitor_.frames, slip ? 10 : 4, slip);
     if (slip) drop_monitor_.payload.wait_for_line_offset(slot);
     if (slip) tx_monitor_.payload.disturb(slot, tx_frame, 11, true);
+    if (slip) tx_waits_[slot] = true;
   }
 }
 
@@ -264,6 +266,15 @@ void Harness::disturb_payload(const ScenarioEvent& event) {
 // line order across it instead of restarting at the next J1
 void Harness::silent_jumps(int port) {
   const uint64_t tx_frame = tx_monitor_.stats(port).frames;
+
+  // Keep the transmit tracker of a slot blind while its drop tracker waits for the line's
+  // offset, and for two frames more for the elastic store and the transmit frame
+  for (int slot = 0; slot < kSlots; ++slot) {
+    if (!tx_waits_[slot] || lane_port(slot % 16, config_.mode) != port) continue;
+    tx_monitor_.payload.disturb(slot, tx_frame, 2, true);
+    tx_waits_[slot] = drop_monitor_.payload.waits_for_line_offset(slot);
+  }
+
   for (const auto& cut : serdes_.builder(port).take_cuts()) {
     for (int slot = 0; slot < kSlots; ++slot) {
       if (lane_port(slot % 16, config_.mode) != port || head_slot(slot, config_) != cut.head) continue;
@@ -276,6 +287,7 @@ void Harness::silent_jumps(int port) {
         drop_monitor_.payload.disturb(slot, drop_monitor_.frames, kJumpSettleFrames, true);
         drop_monitor_.payload.wait_for_line_offset(slot);
         tx_monitor_.payload.disturb(slot, tx_frame, kJumpSettleFrames + 1, true);
+        tx_waits_[slot] = true;
         continue;
       }
       drop_monitor_.payload.jump(slot, cut.spe, cut.unit);

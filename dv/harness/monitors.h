@@ -30,6 +30,7 @@ class PayloadTracker {
     return slots_[slot].wait_offset && frame >= slots_[slot].blind_until;
   }
   void release(int slot) { slots_[slot].wait_offset = false; }
+  bool waits_for_line_offset(int slot) const { return slots_[slot].wait_offset; }
 
   // A silent pointer jump on the line cut the SPE numbered spe short after unit bytes.
   // The receiver keeps the old framing until it accepts the new pointer, so the bytes
