@@ -69,17 +69,22 @@ fails because the block differs from the specification.
        decisions on that port or the model's ideal store are wrong was not
        examined.
    * - ``b1_slip``
-     - For the six slots whose pointer status differed, the block's value is
-       the model's pointer at the time of the read. Each read fell in the
-       frame in which the slot accepted its real pointer again, before the
-       model closed that frame, and the model now skips such reads (not
-       rerun). The block still counts more B3 and REI-P violations than the
-       model on about 30 slots of port 1 after the slips, also in a run with
-       the model's counts moved to the B3 and G1 bytes, and the cause is not
-       found. The payload trackers skip 10 frames after a slip and then report
-       wrong bytes at drop slot 742 in frame 21, which was not examined. A
-       slot needs longer than that when a garbage offset leaves its real
-       pointer as an increment or decrement indication.
+     - A replay of the first slip alone (the scenario's events up to frame 13,
+       24 frames) that reads ``B3_COUNT`` and ``REI_COUNT`` of every slot of
+       port 1 at each frame start gives the first divergence. The reads at the
+       starts of frames 16 and 17 give REI-P counts on 30 slots and the reads
+       at frame 18 B3 counts on 10 slots where the model counts none, and every
+       later read agrees. Port 1 is out of frame from frame 15 to the start of frame 16. The
+       SPE marks go on at the held offset (hoptr section, "Hold, restart and
+       reset") and POH bytes are numbered against the slot's last J1 row
+       (hopoh section), so the block counts the G1 bytes that follow the new
+       alignment before the slot's next J1. The model restarts each slot's SPE
+       count at a new alignment and ignores its bytes up to the next J1, so the
+       model is wrong for REI-P. Its B3 gap was not analysed, and the model was
+       not changed. The drop tracker now waits after a slip until each slot
+       marks the line's offset again, which removed its report from the replay.
+       The transmit tracker then reported payload bytes of slot 645 in frame 22,
+       and it now waits for the drop tracker of its slot as well.
    * - Random run of seed 41 (4 × STS-192, mixed standards, 32 frames)
      - After the model moved its B3 and REI-P counts to the B3 and G1 bytes,
        the model finds no mismatch in this run. The harness's payload
@@ -88,12 +93,17 @@ fails because the block differs from the specification.
        the silent pointer jumps of the plan. Whether the trackers or the block
        are wrong was not examined.
    * - Random run of seed 45 (4 × STS-192, SDH, 48 frames)
-     - The REI-P mismatch seen before the model's counter fix is gone. The
-       model now reports 38 transmit payload bytes of slots 515 to 562 as all
-       ones where it expects data, and slot 62 sending a normal H1H2 2,015
-       cycles after an AIS declaration. These checks came with the transmit
-       source tracking and the early all-ones judgement of this landing, and
-       whether the model or the block is wrong was not examined.
+     - The model finds no mismatch since it takes UNEQ-P from the path record
+       after H4 and judges a missing RDI-L against the receive record after the
+       K2 byte. The all-ones bytes of slots 515 to 562 and the normal H1H2 of
+       slot 62 are no longer reported, and which change removed the all-ones
+       report was not isolated. The drop tracker still reported
+       SPE length errors on slot 382 (port 3, STS-1 #137) from frame 17. Its
+       silent jump to offset 47 in frame 10 passes the majority vote as a
+       justification, and the receiver took more than the 7 frames of the
+       episode to accept the new offset. The drop tracker now waits for a
+       mark at the new offset, and the 48-frame run was not repeated with
+       that change.
    * - ``sncp_sd_hold``
      - ``SEL_SF`` and ``SEL_SD`` read 0 during 8 and 2 B3 violations per
        frame with a window of 1, and neither head switches. The scenario gives
