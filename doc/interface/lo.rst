@@ -488,8 +488,10 @@ with a non-zero count. The unit takes the standard from ``vt_evt.sdh``.
 Each bank holds the four counters of every VT in a RAM of 1,344 entries with
 the epoch bit of the path counters. After a swap the sweep refreshes one VT in
 every cycle without a record, so it ends within 1,344 cycles plus one cycle per
-record, far inside the second. After reset both banks are cleared in 1,344
-cycles, and records in that time are not counted.
+record, far inside the second. The EXC and DEG windows of every VT are kept in
+a third RAM of 1,344 entries. After reset the three RAMs are cleared in 1,344
+cycles, and records in that time are not counted. EXC and DEG of a VT change
+only with its records, so a restart of the lane leaves them as they are.
 
 .. list-table::
    :header-rows: 1

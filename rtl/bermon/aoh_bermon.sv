@@ -63,6 +63,14 @@ module aoh_bermon
   logic [EBC_W-1:0] vt_f_ebc;
   logic vt_n_ds;
   logic vt_f_ds;
+  vt_integ_cfg_t vt_cfg;
+  logic [VT_TCA_TYPES-1:0][EBC_W-1:0] vt_threshold;
+  logic vt_tca_clear;
+  vt_t vt_tca_clear_vt;
+  logic [VT_TCA_TYPES-1:0] vt_tca_clear_mask;
+  logic [3:0] vt_state;
+  logic [VT_TCA_TYPES-1:0] vt_tca;
+  logic vt_tca_any;
   logic [PORTS-1:0] line_tca_clear;
   logic [LINE_TCA_TYPES-1:0] line_tca_clear_mask;
 
@@ -199,28 +207,40 @@ module aoh_bermon
   // VT counters of the low-order lane
 `ifdef AOH_HAS_LO
   aoh_bermon_vt u_vt (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .vt_evt     (vt_evt),
-      .counting   (counting),
-      .swap       (swap),
-      .active_bank(active_bank),
-      .bank_epoch (bank_epoch),
-      .rd_en      (vt_rd_en),
-      .rd_vt      (vt_rd),
-      .rd_n_ebc   (vt_n_ebc),
-      .rd_f_ebc   (vt_f_ebc),
-      .rd_n_ds    (vt_n_ds),
-      .rd_f_ds    (vt_f_ds)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .vt_evt        (vt_evt),
+      .counting      (counting),
+      .swap          (swap),
+      .active_bank   (active_bank),
+      .bank_epoch    (bank_epoch),
+      .integ_cfg     (vt_cfg),
+      .tca_threshold (vt_threshold),
+      .tca_clear     (vt_tca_clear),
+      .tca_clear_vt  (vt_tca_clear_vt),
+      .tca_clear_mask(vt_tca_clear_mask),
+      .tca_any       (vt_tca_any),
+      .rd_en         (vt_rd_en),
+      .rd_vt         (vt_rd),
+      .rd_n_ebc      (vt_n_ebc),
+      .rd_f_ebc      (vt_f_ebc),
+      .rd_n_ds       (vt_n_ds),
+      .rd_f_ds       (vt_f_ds),
+      .rd_state      (vt_state),
+      .rd_tca        (vt_tca)
   );
 `else
   assign vt_n_ebc = '0;
   assign vt_f_ebc = '0;
-  assign vt_n_ds  = 1'b0;
-  assign vt_f_ds  = 1'b0;
+  assign vt_n_ds = 1'b0;
+  assign vt_f_ds = 1'b0;
+  assign vt_state = '0;
+  assign vt_tca = '0;
+  assign vt_tca_any = 1'b0;
 
   logic unused_vt;
-  assign unused_vt = ^{vt_evt.valid, vt_evt.vt, vt_evt.evt, vt_evt.sdh, vt_rd_en, vt_rd};
+  assign unused_vt = ^{vt_evt.valid, vt_evt.vt, vt_evt.evt, vt_evt.sdh, vt_rd_en, vt_rd, vt_cfg,
+                       vt_threshold, vt_tca_clear, vt_tca_clear_vt, vt_tca_clear_mask};
 `endif
 
   // Registers
@@ -254,6 +274,14 @@ module aoh_bermon
       .line_tca           (line_tca),
       .line_tca_clear     (line_tca_clear),
       .line_tca_clear_mask(line_tca_clear_mask),
+      .vt_cfg             (vt_cfg),
+      .vt_threshold       (vt_threshold),
+      .vt_tca_clear       (vt_tca_clear),
+      .vt_tca_clear_vt    (vt_tca_clear_vt),
+      .vt_tca_clear_mask  (vt_tca_clear_mask),
+      .vt_state           (vt_state),
+      .vt_tca             (vt_tca),
+      .vt_tca_any         (vt_tca_any),
       .vt_rd_en           (vt_rd_en),
       .vt_rd              (vt_rd),
       .vt_n_ebc           (vt_n_ebc),

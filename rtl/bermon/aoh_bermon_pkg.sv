@@ -19,6 +19,9 @@ package aoh_bermon_pkg;
   localparam int TCA_PJC_POS = 4;
   localparam int TCA_PJC_NEG = 5;
 
+  // VT alert bits
+  localparam int VT_TCA_TYPES = 4;
+
   // Line alert bits
   localparam int TCA_LINE_B1 = 0;
   localparam int TCA_LINE_N_EBC = 1;
@@ -88,6 +91,18 @@ package aoh_bermon_pkg;
     window_t     frames;
     logic [31:0] violations;
   } integ_step_t;
+
+  // VT integrator settings
+  typedef struct packed {
+    logic             exc_enable;
+    logic             deg_enable;
+    window_t          exc_window;
+    logic [ACC_W-1:0] exc_set;
+    logic [ACC_W-1:0] exc_clear;
+    window_t          deg_window;
+    logic [ACC_W-1:0] deg_set;
+    logic [ACC_W-1:0] deg_clear;
+  } vt_integ_cfg_t;
 
   typedef struct packed {
     logic state;

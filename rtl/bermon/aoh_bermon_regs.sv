@@ -33,6 +33,14 @@ module aoh_bermon_regs
     input  logic            [         PORTS-1:0][LINE_TCA_TYPES-1:0] line_tca,
     output logic            [         PORTS-1:0]                     line_tca_clear,
     output logic            [LINE_TCA_TYPES-1:0]                     line_tca_clear_mask,
+    output vt_integ_cfg_t                                            vt_cfg,
+    output logic            [  VT_TCA_TYPES-1:0][         EBC_W-1:0] vt_threshold,
+    output logic                                                     vt_tca_clear,
+    output vt_t                                                      vt_tca_clear_vt,
+    output logic            [  VT_TCA_TYPES-1:0]                     vt_tca_clear_mask,
+    input  logic            [               3:0]                     vt_state,
+    input  logic            [  VT_TCA_TYPES-1:0]                     vt_tca,
+    input  logic                                                     vt_tca_any,
     output logic                                                     vt_rd_en,
     output vt_t                                                      vt_rd,
     input  logic            [         EBC_W-1:0]                     vt_n_ebc,
@@ -67,6 +75,21 @@ module aoh_bermon_regs
   localparam int INTEG_REGS = 9;
   localparam logic [REG_ADDR_W-1:0] VT_EBC_BASE = 16'h9000;
   localparam logic [REG_ADDR_W-1:0] VT_STATE_BASE = 16'hB000;
+  localparam logic [REG_ADDR_W-1:0] VT_TCA_BASE = 16'hD000;
+  localparam logic [11:0] OFS_VT_CFG = 12'h0C0;
+  localparam logic [11:0] OFS_VT_TCA = 12'h0E0;
+  localparam int VT_INTEG_REGS = 7;
+
+  localparam vt_integ_cfg_t VT_DEFAULT = '{
+      exc_enable: 1'b1,
+      deg_enable: 1'b1,
+      exc_window: 16'd8,
+      exc_set: 20'd4,
+      exc_clear: 20'd2,
+      deg_window: 16'd8000,
+      deg_set: 20'd4,
+      deg_clear: 20'd1
+  };
 
   localparam integ_cfg_t PATH_DEFAULT = '{
       exc_enable: 1'b1,
@@ -118,6 +141,12 @@ module aoh_bermon_regs
   logic [REG_ADDR_W-1:2] s1_vt_state_offset;
   logic s1_vt_ebc;
   logic s1_vt_state;
+  logic [REG_ADDR_W-1:2] s1_vt_tca_offset;
+  logic s1_vt_tca;
+  logic s1_vt_integ;
+  logic s1_vt_threshold;
+  logic [2:0] s1_vt_index;
+  logic s2_vt_tca;
   logic s2_vt_ebc;
   logic s2_vt_state;
   logic [31:0] s2_vt_value;
@@ -210,8 +239,28 @@ module aoh_bermon_regs
   assign s1_vt_state_offset = s1_addr[REG_ADDR_W-1:2] - VT_STATE_BASE[REG_ADDR_W-1:2];
   assign s1_vt_ebc = (s1_addr >= VT_EBC_BASE) && (s1_vt_ebc_offset[15:2] < 14'(VTS));
   assign s1_vt_state = (s1_addr >= VT_STATE_BASE) && (s1_vt_state_offset[15:2] < 14'(VTS));
-  assign vt_rd_en = s1_req && !s1_we && (s1_vt_ebc || s1_vt_state);
-  assign vt_rd = s1_vt_ebc ? vt_t'(s1_vt_ebc_offset[15:2]) : vt_t'(s1_vt_state_offset[15:2]);
+  assign s1_vt_tca_offset = s1_addr[REG_ADDR_W-1:2] - VT_TCA_BASE[REG_ADDR_W-1:2];
+  assign s1_vt_tca = (s1_addr >= VT_TCA_BASE) && (s1_vt_tca_offset[15:2] < 14'(VTS));
+  assign vt_rd_en = s1_req && !s1_we && (s1_vt_ebc || s1_vt_state || s1_vt_tca);
+  always_comb begin
+    if (s1_vt_ebc) begin
+      vt_rd = vt_t'(s1_vt_ebc_offset[15:2]);
+    end else if (s1_vt_state) begin
+      vt_rd = vt_t'(s1_vt_state_offset[15:2]);
+    end else begin
+      vt_rd = vt_t'(s1_vt_tca_offset[15:2]);
+    end
+  end
+
+  // Clear VT alerts and decode the VT settings
+  assign vt_tca_clear = s1_req && s1_we && s1_vt_tca;
+  assign vt_tca_clear_vt = vt_t'(s1_vt_tca_offset[15:2]);
+  assign vt_tca_clear_mask = s1_wdata[VT_TCA_TYPES-1:0];
+  assign s1_vt_integ = (s1_table == TABLE_SETTINGS) && (s1_offset >= OFS_VT_CFG) &&
+      (s1_offset < OFS_VT_CFG + 12'(4 * VT_INTEG_REGS));
+  assign s1_vt_threshold = (s1_table == TABLE_SETTINGS) && (s1_offset >= OFS_VT_TCA) &&
+      (s1_offset < OFS_VT_TCA + 12'(4 * VT_TCA_TYPES));
+  assign s1_vt_index = s1_offset[4:2];
 
   // Read a table entry in the lanes
   assign rd_en = s1_req && !s1_we && s1_slot_valid;
@@ -239,7 +288,24 @@ module aoh_bermon_regs
       line_cfg       <= LINE_DEFAULT;
       path_threshold <= '0;
       line_threshold <= '0;
+      vt_cfg         <= VT_DEFAULT;
+      vt_threshold   <= '0;
     end else if (s1_req && s1_we) begin
+      if (s1_vt_integ) begin
+        unique case (s1_vt_index)
+          3'd0: {vt_cfg.deg_enable, vt_cfg.exc_enable} <= s1_wdata[1:0];
+          3'd1: vt_cfg.exc_window <= s1_wdata[WINDOW_W-1:0];
+          3'd2: vt_cfg.exc_set <= s1_wdata[ACC_W-1:0];
+          3'd3: vt_cfg.exc_clear <= s1_wdata[ACC_W-1:0];
+          3'd4: vt_cfg.deg_window <= s1_wdata[WINDOW_W-1:0];
+          3'd5: vt_cfg.deg_set <= s1_wdata[ACC_W-1:0];
+          3'd6: vt_cfg.deg_clear <= s1_wdata[ACC_W-1:0];
+          default: ;
+        endcase
+      end
+      if (s1_vt_threshold) begin
+        vt_threshold[s1_vt_index[1:0]] <= s1_wdata[EBC_W-1:0];
+      end
       if (s1_path_integ) begin
         path_cfg <= integ_write(path_cfg, s1_integ_index - 4'd4, s1_wdata, 32'((1 << ACC_W) - 1));
       end
@@ -265,7 +331,20 @@ module aoh_bermon_regs
       if (s1_offset == OFS_STATUS) begin
         s1_value = {seconds, 14'd0, snap_valid, counting};
       end else if (s1_offset == OFS_TCA_SUMMARY) begin
-        s1_value = {4'd0, line_tca_any, path_tca_groups};
+        s1_value = {3'd0, vt_tca_any, line_tca_any, path_tca_groups};
+      end else if (s1_vt_integ) begin
+        unique case (s1_vt_index)
+          3'd0: s1_value = {30'd0, vt_cfg.deg_enable, vt_cfg.exc_enable};
+          3'd1: s1_value = 32'(vt_cfg.exc_window);
+          3'd2: s1_value = 32'(vt_cfg.exc_set);
+          3'd3: s1_value = 32'(vt_cfg.exc_clear);
+          3'd4: s1_value = 32'(vt_cfg.deg_window);
+          3'd5: s1_value = 32'(vt_cfg.deg_set);
+          3'd6: s1_value = 32'(vt_cfg.deg_clear);
+          default: s1_value = '0;
+        endcase
+      end else if (s1_vt_threshold) begin
+        s1_value = 32'(vt_threshold[s1_vt_index[1:0]]);
       end else if (s1_path_integ) begin
         s1_value = integ_read(path_cfg, s1_integ_index - 4'd4);
       end else if (s1_line_integ) begin
@@ -305,15 +384,18 @@ module aoh_bermon_regs
     s2_value      <= s1_value;
     s2_vt_ebc     <= s1_vt_ebc;
     s2_vt_state   <= s1_vt_state;
+    s2_vt_tca     <= s1_vt_tca;
   end
 
   // Pick the VT counters of the snapshot
   always_comb begin
     s2_vt_value = '0;
-    if (snap_valid && s2_vt_ebc) begin
+    if (s2_vt_ebc && snap_valid) begin
       s2_vt_value = {vt_f_ebc, vt_n_ebc};
-    end else if (snap_valid && s2_vt_state) begin
-      s2_vt_value = {30'd0, vt_f_ds, vt_n_ds};
+    end else if (s2_vt_state) begin
+      s2_vt_value = {20'd0, vt_state, 6'd0, vt_f_ds && snap_valid, vt_n_ds && snap_valid};
+    end else if (s2_vt_tca) begin
+      s2_vt_value = 32'(vt_tca);
     end
   end
 
@@ -351,7 +433,7 @@ module aoh_bermon_regs
         regs.rdata <= '0;
       end else if (s2_slot_valid) begin
         regs.rdata <= s2_table_value;
-      end else if (s2_vt_ebc || s2_vt_state) begin
+      end else if (s2_vt_ebc || s2_vt_state || s2_vt_tca) begin
         regs.rdata <= s2_vt_value;
       end else begin
         regs.rdata <= s2_value;

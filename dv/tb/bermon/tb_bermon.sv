@@ -1098,6 +1098,8 @@ module tb_bermon;
       "excdeg_stream": test_excdeg_stream();
       "degeb":  test_degeb();
       "vt_counts": test_vt_counts(4);
+      "vt_excdeg": test_vt_excdeg(12);
+      "vt_tca": test_vt_tca();
       default:  fail($sformatf("unknown test %s", test_name));
     endcase
 

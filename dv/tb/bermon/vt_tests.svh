@@ -52,7 +52,7 @@
                      16'(vt_n_ebc[v])));
     end
     reg_read(VT_STATE + 16'(4 * v), value);
-    if (value != {30'd0, vt_f_ds[v], vt_n_ds[v]}) begin
+    if (value[7:0] != {6'd0, vt_f_ds[v], vt_n_ds[v]}) begin
       fail($sformatf("%s: VT_STATE[%0d] %08h, expected %0d%0d", where, v, value, vt_f_ds[v],
                      vt_n_ds[v]));
     end
@@ -104,4 +104,116 @@
     end
     reg_read(VT_EBC + 16'(4 * VTS), value);
     if (value != 0) fail($sformatf("vt_counts: VT_EBC above VT 1343 reads %08h", value));
+  endtask
+
+  localparam logic [15:0] VT_CFG_REG = 16'h00C0;
+  localparam logic [15:0] TCA_VT = 16'h00E0;
+  localparam logic [15:0] VT_TCA = 16'hD000;
+
+  // EXC and DEG per VT on the BIP-2 violations of its records, SF and SD by VT_CFG
+  task automatic test_vt_excdeg(input int windows);
+    int v;
+    int exc_sum;
+    int exc_frames;
+    int deg_sum;
+    int deg_frames;
+    bit exc;
+    bit deg;
+    logic [1:0] enable;
+    logic [31:0] value;
+    int exc_seen;
+    int deg_seen;
+    v = $urandom_range(VTS - 1, 0);
+    $display("vt_excdeg: VT %0d over %0d EXC windows", v, windows);
+    do_reset(4);
+    repeat (VT_SWEEP_CYCLES) @(negedge clk);
+    reg_expect(VT_CFG_REG, 32'h3, "VT_CFG reset");
+    reg_expect(VT_CFG_REG + 4, 32'd8, "VT_EXC_WINDOW reset");
+    reg_expect(VT_CFG_REG + 8, 32'd4, "VT_EXC_SET reset");
+    reg_expect(VT_CFG_REG + 12, 32'd2, "VT_EXC_CLEAR reset");
+    reg_expect(VT_CFG_REG + 16, 32'd8000, "VT_DEG_WINDOW reset");
+    reg_expect(VT_CFG_REG + 20, 32'd4, "VT_DEG_SET reset");
+    reg_expect(VT_CFG_REG + 24, 32'd1, "VT_DEG_CLEAR reset");
+    reg_write(VT_CFG_REG + 4, 32'd4);
+    reg_write(VT_CFG_REG + 8, 32'd6);
+    reg_write(VT_CFG_REG + 12, 32'd2);
+    reg_write(VT_CFG_REG + 16, 32'd12);
+    reg_write(VT_CFG_REG + 20, 32'd9);
+    reg_write(VT_CFG_REG + 24, 32'd3);
+    strobe_edge();
+    exc_sum = 0;
+    exc_frames = 0;
+    deg_sum = 0;
+    deg_frames = 0;
+    exc = 0;
+    deg = 0;
+    exc_seen = 0;
+    deg_seen = 0;
+    for (int w = 0; w < windows; w++) begin
+      enable = 2'($urandom_range(3, 0));
+      reg_write(VT_CFG_REG, {30'd0, enable});
+      for (int f = 0; f < 4; f++) begin
+        logic [2:0] bip;
+        bip = (w % 3 == 0) ? 3'($urandom_range(4, 2)) : 3'($urandom_range(1, 0));
+        send_vt(v, bip, 2'd0, 4'd0);
+        exc_sum += bip;
+        exc_frames++;
+        deg_sum += bip;
+        deg_frames++;
+        if (exc_frames == 4) begin
+          if (exc_sum >= 6) exc = 1;
+          else if (exc_sum < 2) exc = 0;
+          exc_sum = 0;
+          exc_frames = 0;
+        end
+        if (deg_frames == 12) begin
+          if (deg_sum >= 9) deg = 1;
+          else if (deg_sum < 3) deg = 0;
+          deg_sum = 0;
+          deg_frames = 0;
+        end
+        repeat (4) @(negedge clk);
+      end
+      reg_read(VT_STATE + 16'(4 * v), value);
+      if (value[11:8] != {deg && enable[1], exc && enable[0], deg, exc}) begin
+        fail($sformatf("vt_excdeg: window %0d VT_STATE[11:8] %04b, expected %04b", w, value[11:8],
+                       {deg && enable[1], exc && enable[0], deg, exc}));
+      end
+      exc_seen += int'(exc);
+      deg_seen += int'(deg);
+    end
+    $display("vt_excdeg: EXC in %0d and DEG in %0d of %0d windows", exc_seen, deg_seen, windows);
+    if (exc_seen == 0 || exc_seen == windows || deg_seen == 0) fail("vt_excdeg: EXC or DEG not exercised");
+  endtask
+
+  // Threshold crossings of the VT counters, the summary bit and clearing
+  task automatic test_vt_tca();
+    int v;
+    logic [31:0] value;
+    v = $urandom_range(VTS - 1, 0);
+    $display("vt_tca: VT %0d", v);
+    do_reset(4);
+    repeat (VT_SWEEP_CYCLES) @(negedge clk);
+    reg_write(TCA_VT + 0, 32'd10);
+    reg_write(TCA_VT + 4, 32'd5);
+    reg_write(TCA_VT + 8, 32'd1);
+    strobe_edge();
+    send_vt(v, 3'd4, 2'd1, 4'd0);
+    send_vt(v, 3'd4, 2'd1, 4'd0);
+    repeat (4) @(negedge clk);
+    reg_expect(VT_TCA + 16'(4 * v), 32'h0, "VT_TCA below the thresholds");
+    reg_read(TCA_SUMMARY, value);
+    if (value[28]) fail("vt_tca: TCA_SUMMARY[28] before a crossing");
+    send_vt(v, 3'd4, 2'd1, 4'b0001);
+    repeat (4) @(negedge clk);
+    reg_expect(VT_TCA + 16'(4 * v), (std_choice == "sdh") ? 32'h4 : 32'h5, "VT_TCA crossings");
+    reg_read(TCA_SUMMARY, value);
+    if (!value[28]) fail("vt_tca: TCA_SUMMARY[28] not set");
+    reg_write(VT_TCA + 16'(4 * v), 32'hF);
+    reg_expect(VT_TCA + 16'(4 * v), 32'h0, "VT_TCA after clearing");
+    reg_read(TCA_SUMMARY, value);
+    if (value[28]) fail("vt_tca: TCA_SUMMARY[28] after clearing");
+    for (int i = 0; i < 3; i++) send_vt(v, 3'd4, 2'd1, 4'b0001);
+    repeat (4) @(negedge clk);
+    reg_expect(VT_TCA + 16'(4 * v), (std_choice == "sdh") ? 32'h2 : 32'h2, "VT_TCA in the same second");
   endtask
