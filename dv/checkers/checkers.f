@@ -1,6 +1,7 @@
 dv/checkers/aoh_afifo_chk.sv
 dv/checkers/aoh_alarm_chk.sv
 dv/checkers/aoh_bermon_chk.sv
+dv/checkers/aoh_bermon_vt_chk.sv
 dv/checkers/aoh_csr_chk.sv
 dv/checkers/aoh_es_chk.sv
 dv/checkers/aoh_hopoh_chk.sv

@@ -6,4 +6,3 @@ dv/checkers/aoh_lo_regs_chk.sv
 dv/checkers/aoh_lo_tx_chk.sv
 dv/checkers/aoh_lo_tx_regs_chk.sv
 dv/checkers/aoh_alarm_vt_chk.sv
-dv/checkers/aoh_bermon_vt_chk.sv
