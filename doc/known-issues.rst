@@ -14,12 +14,6 @@ Features not built
 
    * - Feature
      - Reason
-   * - VT side of ``aoh_alarm`` and ``aoh_bermon``
-     - Not written yet. The VT records of ``aoh_lo`` reach no register, status
-       record 52 is not sent, and a stub answers ``vt_ca`` with no action and
-       no REI-V, so the transmit side sends RDI-V 0, REI-V 0 and ERDI-V ``000``
-       whatever the receive side finds. LOM has no consequent action on the
-       high-order slot.
    * - Top-level runs of the low-order lane
      - The reference model and the frame builder of ``aoh_sim`` have no VT
        structure yet, so no top-level run enables an ``aoh_lo`` lane. The unit
@@ -41,23 +35,15 @@ Features not built
 Failing unit tests
 ------------------
 
-The low-order testbench (``dv/tb/lo``) keeps these tests in its list. Each
-fails because the block differs from the specification.
+No unit test fails.
+
+Failing top-level runs
+----------------------
 
 .. list-table::
    :header-rows: 1
    :widths: 40 60
 
-   * - Test
-     - Reason
-   * - ``lo/ais_restart`` (seeds 1 and 2)
-     - After a restart, ``drop.ais`` stays low on the VT bytes of a slot until
-       its multiframe is valid (about 1.4 frames), although every VT has the
-       AIS-V action of LOP-V from the end of the sweep. A change that marks the
-       bytes from the slot's first J1 was tried and not taken, because the rest
-       of the testbench expects no marks before a valid frame and would first
-       have to follow the new rule. Bytes before a slot's first J1 after a
-       reset or lane change cannot be assigned to a VT in any case.
    * - Run
      - Reason
    * - −100,+100 ppm over 256 frames (seed 14)
@@ -152,10 +138,11 @@ Weaknesses
        can only follow a pointer jump during a queue backlog.
    * - SNCP switch time
      - A switch takes effect at an output frame boundary, so it comes at most
-       one frame plus the selector latency (216 ``rx_clk`` and 56 ``tx_clk``
+       one frame plus the selector latency (220 ``rx_clk`` and 56 ``tx_clk``
        cycles, about 0.9 µs) after the declaration, not strictly within one
-       frame. The unit tests measured the latency to the staging set (at most
-       0.684 µs of the 0.72 µs bound). At the top level the model measures
+       frame. The alarm unit tests ``sel_latency`` measured the latency to the
+       staging set at 0.696 µs at most, of the 0.733 µs bound of the 53-record
+       sweep. At the top level the model measures
        every switch from the declaration span to the line frame, and the two
        switches that fell where the model placed them took 0.44 and 0.82
        frame (bound 1.007). The other switches came early, so
@@ -255,6 +242,50 @@ Weaknesses
        ``VT_STATUS`` while the engine reads its own state. One-bit copies with a
        reader each are under the 4,096-bit macro limit, so the RAM wrapper would
        keep them in flops as well.
+   * - VT records after a low-order restart
+     - The alarm unit keeps each VT's latest record until the VT sends the next
+       one. After a restart of the receive lane of ``aoh_lo``, or while the
+       lane is disabled, ``VT_STATE``, the VT events and the transmit VT action
+       therefore show the state from before the restart, although the drop
+       bus already carries AIS-V from the lane's own cleared state.
+   * - Server code of a cleared VT
+     - A VT without a record since a reset reads the SONET server code
+       ``{1, 1, 101}`` in ``VT_STATE`` and on ``vt_ca``, also on an SDH lane.
+       The transmit side of ``aoh_lo`` takes only ``rdi`` on SDH ports, so
+       the line is not affected.
+   * - VT tables of the alarm unit
+     - The receive VT table (1,344 × 14 bits) and the transmit state (84 ×
+       224 bits) and action (84 × 80 bits) tables go through
+       ``aoh_ram_1r1w``. The 12,096 VT event bits stay in flops, grouped by
+       flag, because ``VT_SUMMARY`` reads nine flags of 32 VTs at once while a
+       crossing record sets bits and a register write clears them in the same
+       cycle. The REI-V counts (2,688 bits on each side) are under the macro
+       limit and stay in flops.
+   * - VT tables of the performance monitor
+     - The two counter banks (1,344 × 35 bits each) and the EXC and DEG
+       windows (1,344 × 72 bits) go through ``aoh_ram_1r1w``. The EXC and DEG
+       states (2,688 bits) and the VT alerts (5,376 bits) stay in flops,
+       because the registers read them at any time while records update
+       them. The bermon testbench was not run in the macro build
+       (``make test-units-macros``) with these RAMs.
+   * - Builds of the alarm and performance units
+     - The alarm and bermon testbenches are built with ``AOH_HAS_LO``, so the
+       52-record sweep of ``BUILD=nolo`` is checked only by the top-level runs
+       of that build. The synthesis settings define no ``AOH_HAS_LO`` and have no
+       ``aoh_lo`` unit, so the figures of ``make synth`` leave out ``aoh_lo``
+       and the VT tables of the alarm and performance units.
+   * - Top-level runs with the 53-record sweep
+     - The VT record lengthens the sweep of the default build by 2 ``rx_clk``
+       cycles, and the selector latency by 4. Of the top-level list only a
+       short run (4 × STS-192, 8 frames, BER 1e-4, seed 11) was run on the
+       default build since, and it passes against the model. The AIS timing
+       runs (``ais_timing_sweep``, ``reset_rx``) and the SNCP runs were not
+       rerun.
+   * - VT crossing latency
+     - The alarm unit test ``vt_latency`` (seed 43) measured 27.6 µs at worst
+       over 12 records placed at random, against the bound of 8,925
+       ``rx_clk`` plus 8 ``tx_clk`` cycles (28.7 µs). The records are not
+       placed at the worst phase of their block's read.
    * - ``VT_PJE`` beyond 2^24 adjustments
      - The difference is taken modulo 2^24 between running totals, so a VT
        read less than once every 2^24 adjustments (about 9 hours at the

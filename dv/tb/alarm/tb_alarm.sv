@@ -1639,6 +1639,7 @@ module tb_alarm;
     vt_evt.valid = 1'b0;
     vt_evt.vt = '0;
     vt_evt.evt = '0;
+    vt_evt.sdh = 1'b0;
     vt_ca.req = 1'b0;
     vt_ca.vt = '0;
     vt_ca.take = 1'b0;

@@ -65,8 +65,10 @@ failing or weak.
 
 The default build carries `aoh_lo`, and `BUILD=nolo` leaves it out. With its
 lanes disabled, which is the reset state, the two builds behave alike at every
-port. The VT side of the alarm and PM units is not built yet, so VT defects
-reach no interrupt or PM counter and the transmit side sends no REI-V or RDI-V
+port, except that the status channel of the alarm unit carries one VT record
+more per sweep. VT defects reach the VT registers and interrupt of the alarm
+unit, and the transmit side sends the REI-V, RDI-V and ERDI-V of each VT. The
+VT side of the PM unit is not built yet, so VT defects reach no PM counter
 (`doc/known-issues.rst`).
 
 ## Using it
@@ -105,7 +107,7 @@ are pessimistic and speeds are given per CPU second.
 | --- | --- | --- |
 | Lint | Verilator `-Wall`, slang and the Verible format check clean on the default, `nolo` and `noxc` builds | `make lint` |
 | Synthesis lint | no latch, loop, undriven or multiply driven net in any build | `make elab` |
-| Unit testbenches | 10 testbenches, 232 tests. All pass in CI except the two listed `lo/ais_restart` tests | `make test` |
+| Unit testbenches | 10 testbenches, 248 tests. The last CI run passed all but the two `lo/ais_restart` tests, which pass since the drop marks follow the placement rule. The alarm, bermon, csr and lo testbenches, which the VT side changed, were rerun and pass | `make test-units UNITS="alarm bermon csr lo"` |
 | Target 1: BER 1e-3, 96 frames, 768 slots | 0 OOF, 0 LOP and 0 false pointer events on 4 × STS-192 (mixed standards, seed 11) and 1 × STS-768 (SDH, seed 12). Both runs pass against the model with every one of 3,228 and 3,111 counter reads equal (B1, B2, REI-L, B3, REI-P, PJE) and no drop or transmit payload mismatch | `make test` |
 | Target 2: AIS-P and RDI within the table's bounds | `alt_ais_ptr`, `lof_under_aisl` (SONET and SDH), `ndf_after_justification`, `ci_corrupt_192c`, `directed_ptr`, `rx_dec_h3`, `reset_rx` and `reset_tx` pass against the model. `ais_timing_sweep` passes: eight LOP-P declarations 13 to 381 cycles before the slot's transmit H1, each with all-ones H1H2 at the first or second transmit H1 and the first all-ones byte at most 1.2 µs after declaration | `make test` |
 | Target 3: ±100 ppm, 256 frames | +100,−100 ppm (seed 13): no slip, 27,648 transmit decrements, every one of 768 heads within one justification of the model's ideal store, and the run passes. −100,+100 ppm (seed 14): no slip and three ports within one, but every head of port 3 sent 36 increments against 39, so the target is missed there and the run is listed | `make test` |
