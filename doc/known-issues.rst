@@ -85,13 +85,6 @@ fails because the block differs from the specification.
        marks the line's offset again, which removed its report from the replay.
        The transmit tracker then reported payload bytes of slot 645 in frame 22,
        and it now waits for the drop tracker of its slot as well.
-   * - Random run of seed 41 (4 × STS-192, mixed standards, 32 frames)
-     - After the model moved its B3 and REI-P counts to the B3 and G1 bytes,
-       the model finds no mismatch in this run. The harness's payload
-       trackers still fail it: one SPE sequence break on transmit slot 731 in
-       frame 17 and SPE length errors on drop slot 605 from frame 12, after
-       the silent pointer jumps of the plan. Whether the trackers or the block
-       are wrong was not examined.
    * - Random run of seed 45 (4 × STS-192, SDH, 48 frames)
      - The model finds no mismatch since it takes UNEQ-P from the path record
        after H4 and judges a missing RDI-L against the receive record after the
