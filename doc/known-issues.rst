@@ -74,8 +74,9 @@ fails because the block differs from the specification.
        port 1 at each frame start gives the first divergence. The reads at the
        starts of frames 16 and 17 give REI-P counts on 30 slots where the model
        counts none, and B3 counts differ on 33 slots from the reads at frame 18
-       on (the model prints only its first 40 mismatches, which end there). Port 1 is out of frame from frame 15 to the start of frame 16. The
-       SPE marks go on at the held offset (hoptr section, "Hold, restart and
+       on (the model prints only its first 40 mismatches, which end there).
+       Port 1 is out of frame from frame 15 to the start of frame 16. The SPE
+       marks go on at the held offset (hoptr section, "Hold, restart and
        reset") and POH bytes are numbered against the slot's last J1 row
        (hopoh section), so the block counts the G1 bytes that follow the new
        alignment before the slot's next J1. The model restarts each slot's SPE
