@@ -101,13 +101,6 @@ fails because the block differs from the specification.
        cycles after an AIS declaration. These checks came with the transmit
        source tracking and the early all-ones judgement of this landing, and
        whether the model or the block is wrong was not examined.
-   * - ``sncp_group``
-     - The model now follows the SNCP selection and finds no mismatch. The
-       transmit payload tracker of the harness failed the run with SPE length
-       errors on the STS-3c add group (slot 16 and its members from frame 12),
-       because it judged the SPE length of slots whose add bytes it does not
-       count. The tracker now leaves those slots alone, and the run is not
-       repeated with that change yet.
 
 Weaknesses
 ----------
@@ -162,11 +155,11 @@ Weaknesses
      - Each VT keeps 64 bytes, of which an SDH port sends 16, so a quarter of
        the 688 kbit trace RAM serves SONET only.
    * - NDF after a swap into SNCP mode
-     - In ``sncp_sf`` and ``sncp_sd_hold`` every head that the swap at frame 4
+     - In ``sncp_sf``, ``sncp_sd_hold`` and ``sncp_group`` every head that the swap at frame 4
        puts into SNCP mode sends NDF at the H1 of the next frame, although its
        source stays (xc section, "Source change marking"). The model logs it
        but does not fail it, because a new pointer in the first 8 transmit
-       frames is excused as start-up recentering, so both runs pass with it.
+       frames is excused as start-up recentering, so the runs pass with it.
        The xc unit test ``sncp_entry`` checks ``src_change`` on the H1H2 bytes
        only, and the cause is not found.
    * - SNCP prediction of the model
