@@ -96,31 +96,6 @@ Failing top-level runs
        episode to accept the new offset. The drop tracker now waits for a
        mark at the new offset, and the 48-frame run was not repeated with
        that change.
-   * - ``sncp_sd_hold``
-     - ``SEL_SF`` and ``SEL_SD`` read 0 during 8 and 2 B3 violations per
-       frame with a window of 1, and neither head switches. The scenario gives
-       no PM strobe edge, and the integrators of ``aoh_bermon`` start only at
-       the first accepted edge (bermon section, "Seconds"), so the block
-       follows the specification here and the scenario and the model must add
-       the edge. The bermon unit test ``excdeg_stream`` shows EXC and DEG with
-       the same settings after an edge.
-   * - ``sncp_sf``
-     - After the selector fix of this landing (SF from the server defects,
-       alarm unit test ``sel_ones``) the run still fails. Output head 320
-       moves to its protect input 7.7 frames after the model expects, head
-       512 changes source without NDF, and heads 0 and 320 send normal H1H2
-       after the model's AIS declaration of their working input. The last
-       check does not follow the selection, so the model is wrong there. A
-       swap into SNCP mode was also seen to mark heads with NDF although their
-       source stays. The xc unit test ``sncp_entry`` repeats that swap and
-       sees no source change mark, and the cause was not found.
-   * - ``sncp_group``
-     - The model now follows the SNCP selection and finds no mismatch. The
-       transmit payload tracker of the harness failed the run with SPE length
-       errors on the STS-3c add group (slot 16 and its members from frame 12),
-       because it judged the SPE length of slots whose add bytes it does not
-       count. The tracker now leaves those slots alone, and the run is not
-       repeated with that change yet.
 
 Weaknesses
 ----------
@@ -177,13 +152,14 @@ Weaknesses
      - Each VT keeps 64 bytes, of which an SDH port sends 16, so a quarter of
        the 688 kbit trace RAM serves SONET only.
    * - NDF after a swap into SNCP mode
-     - In ``sncp_sf`` and ``sncp_sd_hold`` every head that the swap at frame 4
-       puts into SNCP mode sends NDF at the H1 of the next frame, although its
-       source stays (xc section, "Source change marking"). The model logs it
-       but does not fail it, because a new pointer in the first 8 transmit
-       frames is excused as start-up recentering, so both runs pass with it.
-       The xc unit test ``sncp_entry`` checks ``src_change`` on the H1H2 bytes
-       only, and the cause is not found.
+     - In ``sncp_sf``, ``sncp_sd_hold`` and ``sncp_group`` the heads that the
+       swap at frame 4 puts into SNCP mode send NDF at the H1 of the next
+       frame. Every head of every port sends NDF in that frame (transmit
+       cycles 194,521 to 233,400) as the start-up pointer after the stores
+       recenter, and ``src_change`` stays low, so this is no source change.
+       It also means these runs cannot tell a wrong source-change NDF of the
+       swap from the start-up NDF. The xc unit test ``sncp_entry`` checks
+       ``src_change`` for that swap on every output byte.
    * - SNCP prediction of the model
      - The model knows a declaration only to within a span (AIS-P and LOP-P
        from the H2 byte of their frame to one row later, EXC, DEG and port
