@@ -20,14 +20,13 @@ Features not built
        no REI-V, so the transmit side sends RDI-V 0, REI-V 0 and ERDI-V ``000``
        whatever the receive side finds. LOM has no consequent action on the
        high-order slot.
-   * - Top-level runs of the low-order lane
-     - The reference model and the frame builder of ``aoh_sim`` have no VT
-       structure yet, so no top-level run enables an ``aoh_lo`` lane. The unit
-       is checked by its own testbench (``dv/tb/lo``) only, and the top-level
-       runs of the default build check that it leaves every port as the
-       ``nolo`` build does while its lanes are disabled. AIS-V timing against
-       the table's bound (target 2 for TU/VT) and BIP-2 and REI-V counts are
-       measured in the unit testbench only.
+   * - Top-level checks of the VT side of the alarm and PM units
+     - ``lo_vt15`` and ``lo_tu12`` with ``--lo-alarm`` read ``VT_STATE``
+       (region 1) and ``VT_EBC`` (region 8) and check the transmit V5 and K4
+       of the lane. They fail until that side is built: ``VT_STATE`` reads 0
+       where the model has the LOP-V flag and its action from the clearing
+       sweep on, and the transmit V5 carries no RDI-V for VTs whose receive
+       action has it. Both runs are in the known failures.
    * - ``make coverage``, ``make formal``, ``make pnr``
      - Not written yet.
    * - Synthesis of the whole block as one design
@@ -60,6 +59,18 @@ fails because the block differs from the specification.
        reset or lane change cannot be assigned to a VT in any case.
    * - Run
      - Reason
+   * - ``lo_vt15`` and ``lo_tu12`` with ``--lo-alarm``
+     - The VT side of ``aoh_alarm`` and ``aoh_bermon`` is not built (see
+       "Features not built"). In the TU-12 run (seed 64) ``VT_STATE`` reads 0
+       where the model has a defect or an action (209 reads), ``VT_EBC``
+       reads 0 where the model counts BIP-2 or REI-V (39 reads), the transmit
+       V5 carries no RDI-V for VTs in LOP-V or AIS-V (68 V5 bytes) and no
+       REI-V bit is sent for the 7 to 8 receive records with BIP-2 errors.
+       The harness's transmit tracker also reports an SPE length error on
+       every lane slot from frame 5 once the transmit lane is built, which
+       was not examined. The VT1.5 run (seed 63) was not run before it was
+       listed. The same scenarios without ``--lo-alarm`` check the receive
+       side and pass.
    * - −100,+100 ppm over 256 frames (seed 14)
      - Target 3 is missed on one port. The run has no elastic-store slip, but
        every head of port 3 (SONET, 192 slots) sent 36 increments over 245
@@ -255,6 +266,15 @@ Weaknesses
        ``VT_STATUS`` while the engine reads its own state. One-bit copies with a
        reader each are under the 4,096-bit macro limit, so the RAM wrapper would
        keep them in flops as well.
+   * - Low-order events at the top level
+     - The VT persistence rules count multiframes, so the two low-order
+       scenarios carry only the events that fit about 36 frames. TIM-V needs
+       three whole J2 traces (at least 192 frames on SDH, 768 on SONET),
+       RDI-V, RFI-V and ERDI-V on SONET need 10 multiframes after the label
+       and LOP-V from NORM needs 8 invalid multiframes, so these are left to
+       the unit testbench, as are the extended signal label and the J2
+       windows. The drop marks of a VT are judged from its first record on,
+       because the marks before it are the subject of ``lo/ais_restart``.
    * - ``VT_PJE`` beyond 2^24 adjustments
      - The difference is taken modulo 2^24 between running totals, so a VT
        read less than once every 2^24 adjustments (about 9 hours at the

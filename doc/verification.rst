@@ -101,3 +101,105 @@ pending, ``SWAP_COUNT`` to count it and the rewritten entries to read back from
 no payload break at the swap. A build without the cross-connect must answer
 DECERR instead. Swaps to other sources are not drawn, because the model and
 the transmit monitor do not follow the cross-connect map.
+
+Low-order lane
+--------------
+
+``--lo PORT:STS48`` enables one ``aoh_lo`` lane in the receive domain and gives
+its 48 slots VT structure on the line. The option sets the lane's map entries
+to three STS-1 on a SONET port and to STS-3c on an SDH port, so the lane fits
+its mapping, and the harness writes ``LO_CFG`` with the rest of the
+configuration, before any slot has a pointer. Every VT then carries a fixed
+pointer, V5 with correct BIP-2 and label ``010``, a J2 trace of its standard's
+length (16 bytes with the CRC-7 marker on SDH, 64 bytes ending in CR LF on
+SONET), N2, K4 at 0 and a payload pattern. VT ``v`` starts with pointer
+``(37v + 5) mod 78`` (VT1.5) or ``mod 105`` (TU-12), so no V5 is in the V1
+frame. The head's H4 counts the multiframe as for every other slot.
+
+``--lo-alarm`` adds the checks that need the VT side of ``aoh_alarm`` and
+``aoh_bermon``: ``VT_STATE`` of region 1, ``VT_EBC`` of region 8 and the
+transmit side. It puts the lane's slots in add mode in ``aoh_txoh`` (the
+VC-4 heads alone on SDH, whose members take the head's mode) and writes
+``TX_CFG`` for the same lane, so every transmit VT is built with the reset
+``TX_VT_CFG`` (pointer 0, label ``001``).
+
+Scenario lines of the form ``frame F port P vt V KIND [VALUE]`` act on VT ``V``
+of the lane (the VT number of the lo section).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Kind
+     - Effect from the next multiframe
+   * - ``ais on``, ``ais off``
+     - Every byte of the VT all ones, V1 to V4 included. The first V1V2 after
+       ``off`` carries NDF with the old pointer.
+   * - ``invalid on``, ``invalid off``
+     - Pointer offset with bits 9 and 8 set, out of range and never an
+       increment or decrement.
+   * - ``ndf N``, ``inc``, ``dec``
+     - One new pointer with NDF, or one justification. Keep the pointer away
+       from the V3 frame boundary (offsets 25 and 26, or 34 and 35) for a
+       justification.
+   * - ``label L``, ``rdi on``, ``rei on``, ``rfi on``
+     - V5 fields of every following V5.
+   * - ``bip2 N [B]``
+     - Inverts one (``B`` = 1) or both BIP-2 bits of the next ``N`` V5 bytes.
+   * - ``j2 TEXT``
+     - Sends another J2 trace.
+   * - ``lom on``, ``lom off``
+     - H4 of the VT's head stuck at phase 0, which gives LOM after 8 frames and
+       puts every SPE of the slot in the V1 frame until then.
+   * - ``exp_label L``
+     - Writes ``EXP_LABEL`` of the VT in ``VT_CFG``.
+
+The model takes the lane's receive bytes from its own line model and runs the
+lo section on them: the multiframe from the head's H4 with the LOM rule of the
+hopoh section, V1V2 with the pointer rules of the hoptr section per
+multiframe, V5 placement from V3, BIP-2 over complete VCs, REI-V, RFI-V,
+label, RDI-V and ERDI-V with their persistence, one record per VT and
+multiframe, and the action of each record. It then checks:
+
+* every drop byte of the lane against the line, ``drop_ais`` against the
+  action of the VT (or LOM of the SPE) byte by byte, and ``drop_v5`` on each V5
+  byte of a VT in NORM without either, from the VT's first record on,
+* ``LO_STATUS``, ``SLOT_MF``, ``VT_STATUS``, ``VT_POINTER`` and ``VT_PJE``
+  against the model's values in the span of the register bridge,
+* with ``--lo-alarm``, ``VT_STATE`` in the span of the status channel,
+  ``VT_EBC`` of the second between the last two PM edges (BIP-2 and REI-V
+  counts on SONET, errored records on SDH), and every transmit V5 after the
+  first two of a VT: BIP-2 over the previous VC as sent, the label, RDI-V
+  against the action of the receive VT, K4 ERDI-V, and the REI-V bits against
+  the receive records with BIP-2 errors.
+
+The harness reads the tables of the VTs named in the scenario every frame and
+those of all VTs at the end. AIS-V is timed from the record that declares it to
+its first drop byte (target 2 for VT and TU), and the run prints the worst
+time against the bound of the behavior table (500 µs on SONET, 1,000 µs on
+SDH). The payload trackers of the harness check only the SPE length of the
+lane's slots, because the model compares their bytes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Scenario
+     - Events
+   * - ``lo_vt15``
+     - VT1.5 on lane 6 (``--lo 1:2``): LOP-V from invalid pointers until
+       frame 14, AIS-V from frame 14 to 28, UNEQ-V and PLM-V from the labels,
+       BIP-2 errors and REI-V bits from frame 15, NDF, increment and decrement
+       at frame 16, LOM of one STS-1 from frame 20 to 30, and PM edges at
+       frames 14 and 26.
+   * - ``lo_tu12``
+     - The same on TU-12 on lane 9 (``--std sdh --lo 2:1``), with VC-AIS and
+       RDI-V in addition and LOM of one VC-4 (63 VTs).
+
+``dv/tests/top.list`` runs each scenario for 36 frames without and with
+``--lo-alarm``. The persistence rules count multiframes of four frames, so the
+runs are as long as the slowest entry: the VTs reach NORM about 13 frames
+into the run, the labels are accepted about 20 frames later, and LOM clears
+about 5 frames after its H4 is right again. RDI-V on SONET (10 multiframes) and
+TIM-V (3 whole traces, at least 192 frames on SDH) do not fit a short run and
+are not in these scenarios.

@@ -61,7 +61,8 @@ void VtAgent::configure() {
   // Build the same lane on the transmit side from the add slots
   if (config_.lo_alarm) {
     const uint32_t txoh = AOH_REGION_BASE(AOH_REGION_TXOH);
-    for (int round = 0; round < kRounds; ++round) {
+    // A VC-4 takes the mode of its head
+    for (int round = 0; round < (shape_.tu12 ? 16 : kRounds); ++round) {
       const uint32_t slot = static_cast<uint32_t>(lo_slot(config_, round));
       write(txoh + AOH_TXOH_SLOT_CFG + 4u * slot,
             AOH_TXOH_MODE_ADD << AOH_TXOH_SLOT_MODE_SHIFT | 522u << AOH_TXOH_SLOT_POINTER_SHIFT);

@@ -3,6 +3,7 @@
 #include "aoh_vt.h"
 
 #include <algorithm>
+#include <cctype>
 #include <iomanip>
 #include <iostream>
 #include <sstream>
@@ -50,9 +51,14 @@ VtModel::VtModel(const aoh::RunConfig& config) : config_(config) {
   }
 }
 
+// Print a few mismatches of each kind, named by the first word after the VT number
 void VtModel::fail(const std::string& what) {
   ++failures_;
-  if (messages_++ < 40) std::cout << "MODEL MISMATCH: VT " << what << std::endl;
+  std::istringstream words(what);
+  std::string kind;
+  words >> kind;
+  if (!kind.empty() && std::isdigit(static_cast<unsigned char>(kind[0]))) words >> kind;
+  if (kinds_[kind]++ < 6) std::cout << "MODEL MISMATCH: VT " << what << std::endl;
 }
 
 void VtModel::rx_reset() {
@@ -737,7 +743,9 @@ void VtModel::report(std::ostream& out) {
         << " K4 checked\n";
   }
   for (size_t i = 0; i < declarations_.size() && i < 60; ++i) out << "  " << declarations_[i] << "\n";
-  out << "low-order model: " << failures_ << " mismatches\n";
+  out << "low-order model: " << failures_ << " mismatches";
+  for (const auto& kind : kinds_) out << (kind.first == kinds_.begin()->first ? " (" : ", ") << kind.first << " " << kind.second;
+  out << (kinds_.empty() ? "\n" : ")\n");
 }
 
 }  // namespace aoh_model

@@ -3,6 +3,7 @@
 
 #include <cstdint>
 #include <deque>
+#include <map>
 #include <ostream>
 #include <string>
 #include <vector>
@@ -204,7 +205,7 @@ class VtModel {
 
   // Results
   uint64_t failures_ = 0;
-  uint64_t messages_ = 0;
+  std::map<std::string, uint64_t> kinds_;
   uint64_t records_ = 0;
   uint64_t bip2_total_ = 0;
   uint64_t rei_total_ = 0;

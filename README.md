@@ -109,6 +109,7 @@ are pessimistic and speeds are given per CPU second.
 | Target 1: BER 1e-3, 96 frames, 768 slots | 0 OOF, 0 LOP and 0 false pointer events on 4 × STS-192 (mixed standards, seed 11) and 1 × STS-768 (SDH, seed 12). Both runs pass against the model with every one of 3,228 and 3,111 counter reads equal (B1, B2, REI-L, B3, REI-P, PJE) and no drop or transmit payload mismatch | `make test` |
 | Target 2: AIS-P and RDI within the table's bounds | `alt_ais_ptr`, `lof_under_aisl` (SONET and SDH), `ndf_after_justification`, `ci_corrupt_192c`, `directed_ptr`, `rx_dec_h3`, `reset_rx` and `reset_tx` pass against the model. `ais_timing_sweep` passes: eight LOP-P declarations 13 to 381 cycles before the slot's transmit H1, each with all-ones H1H2 at the first or second transmit H1 and the first all-ones byte at most 1.2 µs after declaration | `make test` |
 | Target 3: ±100 ppm, 256 frames | +100,−100 ppm (seed 13): no slip, 27,648 transmit decrements, every one of 768 heads within one justification of the model's ideal store, and the run passes. −100,+100 ppm (seed 14): no slip and three ports within one, but every head of port 3 sent 36 increments against 39, so the target is missed there and the run is listed | `make test` |
+| Target 2 for VT and TU: AIS-V within the table's bounds | `lo_vt15` (VT1.5, seed 61) and `lo_tu12` (TU-12, seed 62) pass against the model, with every drop byte of the lane, its AIS-V and V5 marks and the region 9 tables compared. The first AIS-V drop byte came at most 4.5 µs (VT1.5, 29 onsets) and 3.7 µs (TU-12, 2 onsets) after the record that declared it, against 500 µs and 1,000 µs. The runs with `--lo-alarm` fail until the VT side of the alarm and PM units is built | `make test` |
 | SNCP, bank copy and add groups | `sncp_sf`, `sncp_sd_hold` and `sncp_group` fail on the present RTL and are listed in `doc/known-issues.rst`. In them the bank copy, the writes refused during a copy or a pending swap, the map reads and the STS-3c add group set by its head alone agreed with the model | `make test` |
 | Synthesis, whole block assembled from the units | 2,257,523 cells, 653,984 flops, 472 macros (3.87 Mbit), 472,462 µm². Worst setup slack by the layout estimate +10 ps on both clocks. Before buffering the slow-corner slack is negative in most units (see `doc/known-issues.rst`) | `make synth` |
 | Mutants | 27 rows in `dv/mutants/mutants.tsv`. All 27 pass in CI: each is killed by its unit tests, or is one of the rows that the table records as proved equivalent or waived | `make test` in CI |
