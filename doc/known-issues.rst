@@ -68,9 +68,12 @@ fails because the block differs from the specification.
        REI-V bit is sent for the 7 to 8 receive records with BIP-2 errors.
        The harness's transmit tracker also reports an SPE length error on
        every lane slot from frame 5 once the transmit lane is built, which
-       was not examined. The VT1.5 run (seed 63) was not run before it was
-       listed. The same scenarios without ``--lo-alarm`` check the receive
-       side and pass.
+       was not examined. In the VT1.5 run (seed 63) every ``VT_STATE`` read
+       fails, because a SONET VT without defect has the ERDI-V code ``001``
+       in its action, and the transmit K4 carries ERDI-V ``000`` where the
+       action has ``001``, with the same ``VT_EBC``, RDI-V, REI-V and SPE
+       length failures. The same scenarios without ``--lo-alarm`` check the
+       receive side and pass.
    * - −100,+100 ppm over 256 frames (seed 14)
      - Target 3 is missed on one port. The run has no elastic-store slip, but
        every head of port 3 (SONET, 192 slots) sent 36 increments over 245
