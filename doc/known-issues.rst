@@ -269,6 +269,22 @@ Weaknesses
        ``VT_STATUS`` while the engine reads its own state. One-bit copies with a
        reader each are under the 4,096-bit macro limit, so the RAM wrapper would
        keep them in flops as well.
+   * - Mutant 30 (``aoh_lo_regs``, ``busy`` kept set at the acknowledge)
+     - Not killed by the 47 ``lo`` tests and not proved, so ``make mutants``
+       reports it. By reading of the RTL, the mutant goes on loading
+       ``regs.rdata`` from the addressed register after the acknowledge, and
+       the later steps it runs only repeat RAM reads that the next access
+       makes again. The testbench and the register bridge take ``rdata`` only
+       with ``ack``, and the interface defines no value outside it, so no test
+       written from the specification can see the change. An eqy proof must
+       show ``rdata`` only with ``ack``, and it must include ``aoh_lo_j2``.
+       With the window answer as a free input, an answer that arrives while a
+       window access waits for the clearing sweep makes the mutant send the
+       window request after the sweep. The ``busy`` and ``step`` registers
+       also differ between the designs after every access, and the states
+       that tell them apart can last a whole sweep of 1,348 cycles, far
+       beyond the depth of a partition proof by induction. No proof has been
+       written or run.
    * - ``VT_PJE`` beyond 2^24 adjustments
      - The difference is taken modulo 2^24 between running totals, so a VT
        read less than once every 2^24 adjustments (about 9 hours at the

@@ -44,6 +44,38 @@ receive cycles, wall time and CPU time. CI runs the same pool with the lint
 and synthesis lint steps, the ``default``, ``nolo`` and ``noxc`` builds and the
 mutants.
 
+Mutants
+-------
+
+A unit's share of the 30 one-line faults is drawn into
+``dv/mutants/mutants.tsv`` once its own tests pass (``make mutants-draw
+UNIT=<unit>``). ``make mutants`` applies each row to a copy of the sources,
+checks that the copy passes lint and compiles, and runs the row's unit test
+list on it until a test fails. A row that every test passes counts only when
+its eqy proof in ``dv/mutants/proofs`` holds or the table gives a waiver.
+
+The ``aoh_lo`` rows were drawn after all 47 tests of ``dv/tb/lo/tests.list``
+passed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 32 60
+
+   * - Row
+     - Fault
+     - Result
+   * - 29
+     - ``aoh_lo_tx_regs.sv`` line 105, ``sel.active`` set by ``TX_CFG.ENABLE``
+       or by the lane having no error and no sweep (``&&`` to ``||``)
+     - Killed. The copy passed lint, compiled and passed ``smoke`` seed 1,
+       and ``reset_tx`` seed 1 then failed with ``TX_STATUS`` reading ACTIVE
+       after the sweep while ENABLE was clear.
+   * - 30
+     - ``aoh_lo_regs.sv`` line 175, ``busy`` kept set at the acknowledge
+       (``1'b0`` to ``1'b1``)
+     - Not killed. The copy passed lint, compiled and passed all 47 tests.
+       It has no proof, see ``doc/known-issues.rst``.
+
 Random runs
 -----------
 

@@ -111,7 +111,7 @@ are pessimistic and speeds are given per CPU second.
 | Target 3: ±100 ppm, 256 frames | +100,−100 ppm (seed 13): no slip, 27,648 transmit decrements, every one of 768 heads within one justification of the model's ideal store, and the run passes. −100,+100 ppm (seed 14): no slip and three ports within one, but every head of port 3 sent 36 increments against 39, so the target is missed there and the run is listed | `make test` |
 | SNCP, bank copy and add groups | `sncp_sf`, `sncp_sd_hold` and `sncp_group` fail on the present RTL and are listed in `doc/known-issues.rst`. In them the bank copy, the writes refused during a copy or a pending swap, the map reads and the STS-3c add group set by its head alone agreed with the model | `make test` |
 | Synthesis, whole block assembled from the units | 2,257,523 cells, 653,984 flops, 472 macros (3.87 Mbit), 472,462 µm². Worst setup slack by the layout estimate +10 ps on both clocks. Before buffering the slow-corner slack is negative in most units (see `doc/known-issues.rst`) | `make synth` |
-| Mutants | 27 rows in `dv/mutants/mutants.tsv`. All 27 pass in CI: each is killed by its unit tests, or is one of the rows that the table records as proved equivalent or waived | `make test` in CI |
+| Mutants | 29 rows in `dv/mutants/mutants.tsv`. The 27 rows of the other units pass in CI: each is killed by its unit tests, or is one of the rows that the table records as proved equivalent or waived. Of the two `aoh_lo` rows, 29 fails `lo/reset_tx` and 30 passes all 47 `lo` tests with no proof yet, so `make mutants` fails on it (`doc/known-issues.rst`) | `make test` in CI, `make mutants` |
 | Harness speed | about 2,800 receive cycles per CPU second (4 × STS-192, 8 frames, BER 1e-3) | `make speed` |
 | CI | 4,346 s of wall time and 29,677 s of CPU time in one pool of 8 jobs (the last run before this README, which failed one random run of the `nolo` build on a model fault fixed since). On two cores that CPU time alone is over four hours, far over the 60-minute budget and the 120-minute limit (`doc/known-issues.rst`) | `bash .ci/run` |
 
