@@ -103,6 +103,42 @@ the AIS bound of the behavior table. An output head that the map or the
 selector has moved to another input is not expected to send the AIS of the
 declared input.
 
+Mutants
+-------
+
+A unit's share of the 30 one-line faults is drawn into
+``dv/mutants/mutants.tsv`` once its own tests pass (``make mutants-draw
+UNIT=<unit>``). ``make mutants`` applies each row to a copy of the sources,
+checks that the copy elaborates and compiles, and runs the unit test that the
+row names (a row that names only its unit runs the unit's list until a test
+fails). A row that every test passes counts only when
+its eqy proof in ``dv/mutants/proofs`` holds or the table gives a waiver.
+
+The ``aoh_lo`` rows were drawn after all 47 tests of ``dv/tb/lo/tests.list``
+passed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 32 60
+
+   * - Row
+     - Fault
+     - Result
+   * - 29
+     - ``aoh_lo_tx_regs.sv`` line 105, ``sel.active`` set by ``TX_CFG.ENABLE``
+       or by the lane having no error and no sweep (``&&`` to ``||``)
+     - Killed. The copy passed lint, compiled and passed ``smoke`` seed 1,
+       and ``reset_tx`` seed 1 then failed with ``TX_STATUS`` reading ACTIVE
+       after the sweep while ENABLE was clear.
+   * - 30
+     - ``aoh_lo_regs.sv`` line 175, ``busy`` kept set at the acknowledge
+       (``1'b0`` to ``1'b1``)
+     - Killed by ``smoke`` seed 1 through the checker of ``aoh_lo_regs``,
+       which requires the access engine to be idle in the cycle after an
+       answer without a new request. Before that check the copy passed all 47
+       tests, because the engine only went on stepping and repeating reads
+       that no port shows outside ``ack``.
+
 Random runs
 -----------
 

@@ -6,7 +6,8 @@ module aoh_lo_regs_chk (
     input logic clearing,
     input logic req,
     input logic ack,
-    input logic err
+    input logic err,
+    input logic busy
 );
 
   // Check every access is answered within 16 cycles unless a clearing sweep holds it
@@ -18,6 +19,11 @@ module aoh_lo_regs_chk (
   assert property (@(posedge clk) disable iff (!rst_n) ack |-> !err)
   else $error("aoh_lo_regs: error response");
 
+  // Check the access engine stops at its answer, so no table step runs without an access
+  reg_idle_after_answer :
+  assert property (@(posedge clk) disable iff (!rst_n) ack && !req |=> !busy)
+  else $error("aoh_lo_regs: access engine still busy after its answer");
+
 endmodule
 
 bind aoh_lo_regs aoh_lo_regs_chk u_chk (
@@ -26,5 +32,6 @@ bind aoh_lo_regs aoh_lo_regs_chk u_chk (
     .clearing(clearing),
     .req     (regs.req),
     .ack     (regs.ack),
-    .err     (regs.err)
+    .err     (regs.err),
+    .busy    (busy)
 );
