@@ -107,6 +107,9 @@ void FrameBuilder::apply_event(const ScenarioEvent& event) {
     for (Group* group : targets) group->g1 = static_cast<uint8_t>(number(event, 0));
   } else if (action == "uneq") {
     for (Group* group : targets) group->uneq = on_off(event);
+  } else if (action == "h4") {
+    // Hold the multiframe phase, which puts every later frame out of sequence
+    for (Group* group : targets) group->h4_stuck = on_off(event) ? static_cast<int>(group->spe & 3) : -1;
   } else if (action == "b3") {
     for (Group* group : targets) group->b3_flips = static_cast<int>(number(event, 0));
   } else if (action == "j1") {
@@ -241,7 +244,7 @@ uint8_t FrameBuilder::stream_byte(Group& group) {
         break;
       case kC2: value = group.uneq ? 0 : group.c2; break;
       case kG1: value = group.g1; break;
-      case kH4: value = group.uneq ? 0 : static_cast<uint8_t>(0xFC | (group.spe & 3)); break;
+      case kH4: value = group.uneq ? 0 : static_cast<uint8_t>(0xFC | (group.h4_stuck >= 0 ? group.h4_stuck : group.spe & 3)); break;
       default: value = 0; break;
     }
   } else if (group.uneq || fixed_stuff(column, group.size)) {

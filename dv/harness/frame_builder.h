@@ -64,6 +64,7 @@ class FrameBuilder {
     uint8_t g1 = 0x00;
     bool uneq = false;
     int b3_flips = 0;
+    int h4_stuck = -1;
   };
 
   void apply_event(const ScenarioEvent& event);

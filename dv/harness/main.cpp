@@ -1,6 +1,7 @@
 // Top-level harness of aoh_top
 
 #include <algorithm>
+#include <array>
 #include <chrono>
 #include <cinttypes>
 #include <cmath>
@@ -19,6 +20,7 @@
 #include "aoh_regs.h"
 #include "rng.h"
 #include "serdes.h"
+#include "sonet.h"
 #include "verilated.h"
 
 #if __has_include("aoh_model.h")
@@ -96,7 +98,16 @@ class Harness {
   void silent_jumps(int port);
   void register_event(const ScenarioEvent& event);
   void xc_event(const ScenarioEvent& event);
+  void path_event(const ScenarioEvent& event);
+  void path_read(uint32_t slot);
+  std::vector<uint32_t> path_watch_;
+  std::array<std::array<uint32_t, 2>, kSlots> path_seen_{};
   std::vector<int> group_members(int slot) const;
+  std::array<uint32_t, kSlots> path_cfg_ = [] {
+    std::array<uint32_t, kSlots> reset{};
+    reset.fill(0x001);
+    return reset;
+  }();
   void progress(uint64_t frame);
   bool finished() const;
   void fail(const std::string& reason);
@@ -214,7 +225,7 @@ void Harness::frame_started(int port, uint64_t frame) {
       if (probe) probe_read(AOH_REGION_BASE(AOH_REGION_RXFRM) + AOH_RXFRM_STATUS, "tx reset asserts");
       tx_probe_ = probe;
     } else if (event.action == "write" || event.action == "read" || event.action == "xc" || event.action == "bermon" ||
-               event.action == "txoh") {
+               event.action == "txoh" || event.action == "poh") {
       const auto row = std::find(event.args.begin(), event.args.end(), "row");
       if (row != event.args.end() && row + 1 != event.args.end()) {
         const uint64_t rows = std::stoull(*(row + 1));
@@ -229,6 +240,9 @@ void Harness::frame_started(int port, uint64_t frame) {
     }
   }
   if (options_.pm_frames && frame > 0 && frame % options_.pm_frames == 0) pm_high_left_ = 8;
+
+  // Read the watched path slots once a frame
+  for (uint32_t slot : path_watch_) path_read(slot);
 }
 
 // Pointer and line events restart the SPE on purpose, so the drop tracker
@@ -287,6 +301,8 @@ void Harness::register_event(const ScenarioEvent& event) {
     });
   } else if (event.action == "xc") {
     xc_event(event);
+  } else if (event.action == "poh") {
+    path_event(event);
   } else if (event.action == "txoh") {
     // Slot mode and add pointer of the event's slot alone: through, add, uneq or ais, then the pointer
     const std::string& mode_text = event.args.at(0);
@@ -380,6 +396,63 @@ void Harness::xc_event(const ScenarioEvent& event) {
     throw std::runtime_error("xc: unknown request " + what);
   }
   std::printf("rx frame %" PRIu64 ": xc %s\n", drop_monitor_.frames, what.c_str());
+}
+
+// Path overhead settings and state of the event's slot: exp_c2 VALUE, exp_j1 TEXT [16|64],
+// trace 16|64 tim on|off, or read (path status, alarm state and events, then clear the events)
+void Harness::path_event(const ScenarioEvent& event) {
+  const std::string& what = event.args.at(0);
+  const uint32_t slot = static_cast<uint32_t>(event.slot);
+  if (event.slot < 0) throw std::runtime_error("poh: needs a slot");
+  const uint32_t cfg_addr = AOH_REGION_BASE(AOH_REGION_HOPOH) + AOH_HOPOH_SLOT(AOH_HOPOH_SLOT_CFG, slot);
+  uint32_t& cfg = path_cfg_[slot];
+  if (what == "exp_c2") {
+    cfg = (cfg & ~AOH_HOPOH_CFG_EXP_C2_MASK) | (std::stoul(event.args.at(1), nullptr, 0) & 0xFF);
+    axi_.write(cfg_addr, cfg);
+  } else if (what == "exp_j1") {
+    // Write the expected trace in the format that the frame builder sends
+    const std::string text = event.args.size() > 1 ? event.args[1] : "";
+    const bool short_format = event.args.size() > 2 ? event.args[2] == "16" : config_.standard[event.port] == Std::sdh;
+    const std::string trace = short_format ? trace16(text) : trace64(text);
+    const uint32_t base = AOH_REGION_BASE(AOH_REGION_HOPOH_EXP) + AOH_HOPOH_TRACE_OFFSET(slot, 0);
+    for (size_t byte = 0; byte < trace.size(); byte += 4) {
+      uint32_t word = 0;
+      for (size_t k = 0; k < 4; ++k) word |= static_cast<uint32_t>(static_cast<uint8_t>(trace[byte + k])) << (8 * k);
+      axi_.write(base + static_cast<uint32_t>(byte), word);
+    }
+  } else if (what == "trace") {
+    cfg &= ~(AOH_HOPOH_CFG_TRACE_16 | AOH_HOPOH_CFG_TIM_EN);
+    if (event.args.at(1) == "16") cfg |= AOH_HOPOH_CFG_TRACE_16;
+    if (event.args.size() > 3 && event.args[2] == "tim" && event.args[3] == "on") cfg |= AOH_HOPOH_CFG_TIM_EN;
+    axi_.write(cfg_addr, cfg);
+  } else if (what == "read") {
+    path_read(slot);
+  } else if (what == "watch") {
+    path_watch_.push_back(slot);
+  } else {
+    throw std::runtime_error("poh: unknown request " + what);
+  }
+  std::printf("rx frame %" PRIu64 ": poh %s on slot %u\n", drop_monitor_.frames, what.c_str(), slot);
+}
+
+// Read the path state of a slot and clear the events it shows; the model judges the values
+void Harness::path_read(uint32_t slot) {
+  const uint32_t frame = static_cast<uint32_t>(drop_monitor_.frames);
+  const uint32_t alarm = AOH_REGION_BASE(AOH_REGION_ALARM);
+  uint32_t* last = &path_seen_[slot][0];
+  const auto report = [frame, slot, last](const char* name, int index) {
+    return [frame, slot, name, last, index](const AxiAccess& access) {
+      if (access.data != last[index])
+        std::printf("rx frame %u: slot %u %s = 0x%08x\n", frame, slot, name, access.data);
+      last[index] = access.data;
+    };
+  };
+  axi_.read(AOH_REGION_BASE(AOH_REGION_HOPOH) + AOH_HOPOH_SLOT(AOH_HOPOH_SLOT_STATUS, slot), report("path status", 0));
+  axi_.read(alarm + AOH_ALARM_SLOT_STATE(slot), report("alarm state", 1));
+  axi_.read(alarm + AOH_ALARM_SLOT_EVENT(slot), [this, frame, slot, alarm](const AxiAccess& access) {
+    if (access.data) std::printf("rx frame %u: slot %u alarm events = 0x%08x\n", frame, slot, access.data);
+    if (access.resp == 0 && access.data) axi_.write(alarm + AOH_ALARM_SLOT_EVENT(slot), access.data);
+  });
 }
 
 void Harness::probe_read(uint32_t addr, const char* when) {
