@@ -539,6 +539,11 @@ void PortModel::spe_byte(int position, uint8_t value, int index) {
 
 void PortModel::poh_byte(int position, uint8_t value, int row) {
   Slot& slot = slots_[position];
+  sink_->poh(slot_[position], row, value);
+  if (row == 0) {
+    trace_byte(position, value);
+    return;
+  }
 
   // Check B3 against the members' parity of the previous SPE
   if (row == 1) {
@@ -569,10 +574,11 @@ void PortModel::poh_byte(int position, uint8_t value, int row) {
     // Send the path record, which carries the label, RDI-P and LOM as they stand now
     uint16_t flags = 0;
     if (slot.c2_known && slot.c2_accepted == 0x00) flags |= kSlotUneq;
-    if (slot.c2_known && slot.c2_accepted == 0xff) flags |= kSlotVcAis;
+    if (slot.c2_known && config_.standard[port_] == aoh::Std::sdh && slot.c2_accepted == 0xff) flags |= kSlotVcAis;
     if (slot.c2_known && config_.standard[port_] == aoh::Std::sonet && slot.c2_accepted >= 0xe1 &&
         slot.c2_accepted <= 0xfc)
       flags |= kSlotPdi;
+    flags |= label_flags(position);
     if (slot.rdi_p) flags |= kSlotRdiP;
     if (slot.lom) flags |= kSlotLom;
     slot.path_flags = flags;

@@ -1,6 +1,7 @@
 // Byte-level model of one line port
 #pragma once
 
+#include <array>
 #include <cstdint>
 #include <vector>
 
@@ -20,12 +21,14 @@ enum SlotFlag : uint16_t {
   kSlotDec = 1 << 5,
   kSlotNdf = 1 << 6,
   kSlotUneq = 1 << 7,
+  kSlotPlm = 1 << 8,
   kSlotVcAis = 1 << 9,
   kSlotPdi = 1 << 10,
   kSlotRdiP = 1 << 11,
   kSlotOnes = 1 << 12,
   kSlotLom = 1 << 13,
   kSlotGroupC = 1 << 14,
+  kSlotTim = 1 << 15,
 };
 
 // Port results of one frame
@@ -71,6 +74,7 @@ class PayloadSink {
   virtual void pointer_start(int) {}
   virtual void pointer_word(int, uint16_t) {}
   virtual void head_pointer(int, int, uint8_t) {}
+  virtual void poh(int, int, uint8_t) {}
 };
 
 class PortModel {
@@ -102,6 +106,10 @@ class PortModel {
   uint64_t realignments() const { return realignments_; }
   uint64_t restarts() const { return restarts_; }
   const aoh::RunConfig& active() const { return config_; }
+
+  // Path settings of a slot, written through region 5 (SLOT_CFG) and region 6 (expected trace)
+  void set_path_config(int slot, uint32_t value);
+  void set_expected_trace(int slot, int byte, uint8_t value);
   uint64_t oof_events() const { return oof_events_; }
 
  private:
@@ -146,6 +154,15 @@ class PortModel {
     int erdi = 0;
     bool lom = false;
 
+    // J1 trace of a head
+    int trace_position = -1;
+    bool trace_whole = false;
+    bool trace_cr = false;
+    bool trace_differs = false;
+    int tim_bad = 0;
+    int tim_good = 0;
+    bool tim = false;
+
     // Path record of a head as the block sends it after the H4 byte
     uint16_t path_flags = 0;
     int path_erdi = 0;
@@ -168,6 +185,9 @@ class PortModel {
   void poh_byte(int position, uint8_t value, int row);
   void start_alignment(uint64_t a2_end);
   void restart_slots();
+  void trace_byte(int position, uint8_t value);
+  void trace_message_end(Slot& slot, int position);
+  uint16_t label_flags(int position) const;
 
   aoh::RunConfig config_;
   aoh::RunConfig pending_config_;
@@ -236,6 +256,15 @@ class PortModel {
   bool rdi_l_ = false;
   FrameRecord record_;
   std::vector<FrameRecord> history_;
+
+  // Region 5 and 6 contents by slot, which a restart keeps
+  struct PathConfig {
+    uint8_t exp_c2 = 0x01;
+    bool trace16 = false;
+    bool tim_en = false;
+    std::array<uint8_t, 64> trace{};
+  };
+  std::vector<PathConfig> path_config_ = std::vector<PathConfig>(aoh::kSlots);
 };
 
 }  // namespace aoh_model
