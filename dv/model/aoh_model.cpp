@@ -46,7 +46,7 @@ constexpr int kCyclesAfterM1 = aoh::kCyclesPerFrame - (8 * aoh::kCyclesPerRow + 
 
 constexpr uint16_t kAisFlags = kSlotAis | kSlotLop | kSlotVcAis | kSlotGroupC;
 constexpr uint16_t kDefectFlags =
-    kAisFlags | kSlotAisC | kSlotLopC | kSlotUneq | kSlotPdi | kSlotLom | kSlotOnes;
+    kAisFlags | kSlotAisC | kSlotLopC | kSlotUneq | kSlotPdi | kSlotLom | kSlotOnes | kSlotPlm | kSlotTim;
 
 }  // namespace
 
@@ -128,6 +128,10 @@ struct Model::TransmitSink : PayloadSink {
         ones_run(aoh::kSlots, 0),
         ones_active(aoh::kSlots, false),
         ones_start(aoh::kSlots, 0.0) {}
+
+  void poh(int slot, int row, uint8_t value) override {
+    if (row == 3) model->transmit_g1(port, slot, value);
+  }
 
   void spe(int slot, uint8_t byte, bool j1) override {
     const uint16_t entry = static_cast<uint16_t>(byte | (j1 ? kJ1 : 0));
@@ -427,6 +431,7 @@ void Model::axi(bool write, uint32_t addr, uint32_t data, int resp, uint64_t tx_
   if (write && resp == 0 && region == AOH_REGION_TXOH) sncp_->txoh_write(addr & 0xffff, data, tx_cycle);
   if (region == AOH_REGION_XC && resp != 3) sncp_->axi(write, addr & 0xffff, data, resp, tx_cycle);
   if (!write && resp == 0) counter_read(addr, data, now);
+  if (resp == 0) path_access(write, region, addr & 0xffff, data, now);
 
   // Check the answers that the specification fixes
   if (region == 15) {
@@ -791,7 +796,7 @@ void Model::check_actions(double now) {
     action.done = true;
 
     // An input that the cross-connect no longer carries shows its AIS nowhere
-    if (!action.rdi && !sncp_->carried(action.slot)) continue;
+    if (!action.rdi && !through_carried(action.slot)) continue;
     actions_checked_++;
     actions_late_++;
     std::ostringstream text;
@@ -848,7 +853,7 @@ void Model::receive_frame(int port, const FrameRecord& record) {
 
   // Follow the slot defects and the consequent actions they ask for
   const double h2_ns = end_ns - kCyclesAfterH2 * kPeriodNs;
-  const uint16_t ais_flags = kAisFlags | (standard == aoh::Std::sdh ? kSlotUneq : 0);
+  const uint16_t ais_flags = path_ais_mask(port, standard);
   std::vector<bool> ais_action(aoh::kSlots, false);
   for (int p = 0; p < config_.sts_per_port(); p++) {
     const int slot = aoh::position_slot(port, p, config_.mode);
@@ -872,6 +877,8 @@ void Model::receive_frame(int port, const FrameRecord& record) {
                          : (raised & kSlotLop)    ? "LOP-P"
                          : (raised & kSlotVcAis)  ? "VC-AIS"
                          : (raised & kSlotGroupC) ? "member LOP-C/AIS-C"
+                         : (raised & kSlotPlm)    ? "PLM-P"
+                         : (raised & kSlotTim)    ? "TIM-P"
                                                   : "UNEQ-P";
       // Label defects arrive with the path record after H4, which may lie in rows 0 to 2 of the next frame
       const bool label = !(raised & (kSlotAis | kSlotLop | kSlotGroupC));
@@ -884,6 +891,8 @@ void Model::receive_frame(int port, const FrameRecord& record) {
                          : (before & kSlotLop)    ? "LOP-P"
                          : (before & kSlotVcAis)  ? "VC-AIS"
                          : (before & kSlotGroupC) ? "member LOP-C/AIS-C"
+                         : (before & kSlotPlm)    ? "PLM-P"
+                         : (before & kSlotTim)    ? "TIM-P"
                                                   : "UNEQ-P";
       defects_.push_back({port, slot, name, false, record.index, h2_ns});
     }
@@ -934,6 +943,7 @@ void Model::receive_frame(int port, const FrameRecord& record) {
   }
   judge_early_onsets(port, h2_ns);
   sncp_->receive(port, record, ais_action, end_ns - kFrameNs, end_ns, h2_ns);
+  path_frame(port, record);
 }
 
 void Model::store_decision(int port, int slot) {
@@ -1247,6 +1257,7 @@ void Model::report(std::ostream& out) {
         << std::setw(6) << c.dec << std::setw(6) << c.ndf << std::setw(6) << c.lop << std::setw(6) << c.ais_p
         << std::endl;
   }
+  path_report(out);
   out << "model: defects " << defects_.size() << ", consequent actions checked " << actions_checked_ << ", late "
       << actions_late_ << ", worst " << std::fixed << std::setprecision(2) << worst_action_frames_ << " frames"
       << std::endl;

@@ -97,6 +97,44 @@ class Model {
   bool transmit_running(int port) const;
   bool ais_excused(int port, int slot) const;
   void finish();
+
+  // Path label, trace, G1 and LOM checks
+  struct PathState {
+    double time_ns;
+    uint16_t flags;
+    int erdi;
+    bool failed;
+  };
+  struct PathRead {
+    uint32_t region;
+    int slot;
+    uint32_t value;
+    double time_ns;
+  };
+  struct PathAction {
+    bool ais;
+    int code;
+  };
+  void path_access(bool write, uint32_t region, uint32_t offset, uint32_t data, double now);
+  void path_frame(int port, const FrameRecord& record);
+  void path_judge(const PathRead& read);
+  void path_judge_due(bool all);
+  void transmit_g1(int port, int slot, uint8_t value);
+  void path_report(std::ostream& out);
+  uint16_t path_ais_mask(int port, aoh::Std standard) const;
+  PathAction path_action(int port, uint16_t flags, bool failed) const;
+  bool through_carried(int input) const;
+  std::vector<PathState> path_history_[aoh::kSlots];
+  std::vector<PathRead> path_reads_;
+  uint32_t ca_enable_ = 0xF00F;
+  double event_clear_ns_[aoh::kSlots] = {};
+  int tx_g1_code_[aoh::kSlots] = {};
+  double tx_g1_since_ns_[aoh::kSlots] = {};
+  double tx_g1_local_ns_[aoh::kSlots] = {};
+  uint64_t path_reads_checked_ = 0;
+  uint64_t path_reads_wrong_ = 0;
+  uint64_t tx_g1_checked_ = 0;
+  uint64_t tx_g1_wrong_ = 0;
   double rx_time(uint64_t cycle) const;
   double tx_time(uint64_t cycle) const;
   bool rx_region(uint32_t addr) const;
