@@ -108,3 +108,76 @@ pending, ``SWAP_COUNT`` to count it and the rewritten entries to read back from
 no payload break at the swap. A build without the cross-connect must answer
 DECERR instead. Swaps to other sources are not drawn, because the model and
 the transmit monitor do not follow the cross-connect map.
+
+Path overhead defects
+---------------------
+
+``path_defects`` raises and clears the label, G1, H4 and trace defects of
+``aoh_hopoh`` on their own STS-1 slots, with ports 0 and 2 SONET and ports 1
+and 3 SDH. Each defect is held long enough for its integration, and the run
+is as short as the slowest of them allows. The J1 trace needs three whole
+16-byte messages to raise TIM-P and three to clear it, so it has its own run of
+120 frames. Both runs use the same file::
+
+   build/default/aoh_sim --scenario path_defects --std sonet,sdh,sonet,sdh --frames 28 --seed 51
+   build/default/aoh_sim --scenario path_defects --std sonet,sdh,sonet,sdh --frames 120 --seed 52
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - Defect
+     - Port, STS-1
+     - Stimulus
+   * - PLM-P
+     - 0 to 3, 10
+     - ``EXP_C2`` and C2 are ``0x02``. C2 is ``0x13`` from frame 6 to 12.
+   * - PDI-P
+     - 0, 11
+     - C2 is ``0xE3`` from frame 6 to 12.
+   * - VC-AIS
+     - 1, 11
+     - C2 is ``0xFF`` from frame 6 to 12.
+   * - RDI-P, ERDI-P
+     - 0, 12 to 15
+     - G1 bits 5 to 7 are ``100``, ``010``, ``101`` and ``110`` up to frame 14.
+   * - RDI-P
+     - 1, 12 and 13
+     - G1 bits 5 to 7 are ``100`` and ``110`` from frame 6 to 12. The SDH port
+       reports ERDI ``000``.
+   * - LOM
+     - 0 and 1, 16
+     - H4 keeps one phase from frame 5 to 14.
+   * - TIM-P
+     - 1, 20
+     - ``TRACE_16`` and ``TIM_EN`` are set with an expected trace that differs
+       from the one received. The expected trace is sent from frame 64.
+
+The ``poh`` scenario action writes ``EXP_C2``, the expected trace and the
+trace settings of a slot, and ``poh watch`` makes the harness read
+``SLOT_STATUS`` of region 5 and ``SLOT_STATE`` and ``SLOT_EVENT`` of region 1
+for the slot once a frame, writing back the event bits that it read. The ``h4``
+action holds the H4 phase of a slot while it is on.
+
+The model dates every path state by the H4 byte of the record that carries
+it. A read of ``SLOT_STATUS`` must show the UNEQ, PLM, PDI, VC-AIS, TIM, RDI,
+ERDI and LOM fields of the state in force 3 µs before the read or of a later
+state up to 45 µs after it, because the block may change a field at its C2 or
+G1 byte, up to three rows before the record. A read of ``SLOT_STATE`` must show
+the slot's flags, and its action record while no pointer or port defect is
+present, of the state in force 4 µs before the read or up to 2 µs after it.
+``SLOT_EVENT`` must have the bit of every flag that changed between the last
+clear and the read, and no other path bit, with the same margins. The
+frame of every entry and exit is therefore checked to within a third of a
+frame.
+
+The drop bus must carry AIS for PLM-P and VC-AIS, for UNEQ-P and TIM-P as
+``CA_ENABLE`` gives, and for the server defects, as in the other runs. Four
+slots are add slots, and the code in G1 bits 5 to 7 of each must be the code of
+the action record of the receive slot within the behavior table's bound (one
+frame on SONET ports, two on SDH ports) plus 4 µs. A code other than the
+no-defect code must be held for 20 frames (SONET) or one frame (SDH) before it
+changes.
+
+The 64-byte trace format and the TIM-P action on SONET ports are not run,
+because three 64-byte messages take 192 frames.
