@@ -119,7 +119,7 @@ is as short as the slowest of them allows. The J1 trace needs three whole
 16-byte messages to raise TIM-P and three to clear it, so it has its own run of
 120 frames. Both runs use the same file::
 
-   build/default/aoh_sim --scenario path_defects --std sonet,sdh,sonet,sdh --frames 28 --seed 51
+   build/default/aoh_sim --scenario path_defects --std sonet,sdh,sonet,sdh --frames 36 --seed 51
    build/default/aoh_sim --scenario path_defects --std sonet,sdh,sonet,sdh --frames 120 --seed 52
 
 .. list-table::
@@ -131,7 +131,9 @@ is as short as the slowest of them allows. The J1 trace needs three whole
      - Stimulus
    * - PLM-P
      - 0 to 3, 10
-     - ``EXP_C2`` and C2 are ``0x02``. C2 is ``0x13`` from frame 6 to 12.
+     - ``EXP_C2`` and C2 are ``0x02``. C2 is ``0x13`` from frame 6 to 12, and
+       from frame 22 to 28 on port 0, whose add slot first sends the server
+       code of the reset for 20 frames.
    * - PDI-P
      - 0, 11
      - C2 is ``0xE3`` from frame 6 to 12.
@@ -147,7 +149,7 @@ is as short as the slowest of them allows. The J1 trace needs three whole
        reports ERDI ``000``.
    * - LOM
      - 0 and 1, 16
-     - H4 keeps one phase from frame 5 to 14.
+     - H4 keeps one phase from frame 8 to 17.
    * - TIM-P
      - 1, 20
      - ``TRACE_16`` and ``TIM_EN`` are set with an expected trace that differs

@@ -110,6 +110,7 @@ class Model {
     int slot;
     uint32_t value;
     double time_ns;
+    double cleared_ns;
   };
   struct PathAction {
     bool ais;

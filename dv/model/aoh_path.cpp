@@ -146,14 +146,15 @@ void Model::path_access(bool write, uint32_t region, uint32_t offset, uint32_t d
     event_clear_ns_[(offset - AOH_ALARM_SLOT_EVENT(0)) / 4] = now;
   } else if (!write && region == AOH_REGION_HOPOH && offset >= AOH_HOPOH_SLOT_STATUS &&
              offset < AOH_HOPOH_SLOT_STATUS + 4 * aoh::kSlots) {
-    path_reads_.push_back({region, static_cast<int>((offset - AOH_HOPOH_SLOT_STATUS) / 4), data, now});
+    path_reads_.push_back({region, static_cast<int>((offset - AOH_HOPOH_SLOT_STATUS) / 4), data, now, 0.0});
   } else if (!write && region == AOH_REGION_ALARM && offset >= AOH_ALARM_SLOT_STATE(0) &&
              offset < AOH_ALARM_SLOT_STATE(aoh::kSlots)) {
-    path_reads_.push_back({region, static_cast<int>((offset - AOH_ALARM_SLOT_STATE(0)) / 4), data, now});
+    path_reads_.push_back({region, static_cast<int>((offset - AOH_ALARM_SLOT_STATE(0)) / 4), data, now, 0.0});
   } else if (!write && region == AOH_REGION_ALARM && offset >= AOH_ALARM_SLOT_EVENT(0) &&
              offset < AOH_ALARM_SLOT_EVENT(aoh::kSlots)) {
     // Region 1 with offset bit 15 marks an event read in the queue
-    path_reads_.push_back({region | 0x100, static_cast<int>((offset - AOH_ALARM_SLOT_EVENT(0)) / 4), data, now});
+    const int slot = (offset - AOH_ALARM_SLOT_EVENT(0)) / 4;
+    path_reads_.push_back({region | 0x100, slot, data, now, event_clear_ns_[slot]});
   }
 }
 
@@ -260,7 +261,7 @@ void Model::path_judge(const PathRead& read) {
   bool match = false;
   if (events) {
     // Changes after the last clear must have set their bit, and only they may have
-    const double cleared = event_clear_ns_[read.slot];
+    const double cleared = read.cleared_ns;
     uint32_t sure = 0;
     uint32_t maybe = 0;
     for (size_t k = 1; k < history.size(); k++) {
@@ -313,11 +314,18 @@ void Model::transmit_g1(int port, int slot, uint8_t value) {
     tx_g1_local_ns_[slot] = 0.0;
     return;
   }
-  if (tx_g1_local_ns_[slot] == 0.0) tx_g1_local_ns_[slot] = now;
   const int code = (value >> 1) & 7;
+
+  // Date the first code seen from the start of the run, because it may have been held since the reset
+  if (tx_g1_local_ns_[slot] == 0.0) {
+    tx_g1_local_ns_[slot] = now;
+    tx_g1_code_[slot] = code;
+    tx_g1_since_ns_[slot] = 0.0;
+    return;
+  }
   const int previous = tx_g1_code_[slot];
   const double held_ns = now - tx_g1_since_ns_[slot];
-  if (code != previous || tx_g1_since_ns_[slot] == 0.0) {
+  if (code != previous) {
     tx_g1_code_[slot] = code;
     tx_g1_since_ns_[slot] = now;
   }
