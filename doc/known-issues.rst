@@ -118,6 +118,14 @@ fails because the block differs from the specification.
        The model's AIS check does not follow the SNCP selection. Members follow
        the head, and the STS-3c add group set by its head alone passes its
        check.
+   * - ``path_defects`` (36 frames, seed 51)
+     - The model finds no mismatch: every path status, alarm state and event
+       read, the drop AIS and the transmit G1 codes agree with it. The
+       harness's transmit payload tracker reports an SPE length error on add
+       slot 192 in frame 10. The slot was switched to add mode in frame 6 and
+       sent pointer 468 with NDF and then 522 with NDF in the next frame. The
+       three other add slots switched in the same frame pass. Whether the
+       tracker or the block is wrong was not examined.
 
 Weaknesses
 ----------
