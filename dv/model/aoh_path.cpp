@@ -214,9 +214,10 @@ void Model::path_frame(int port, const FrameRecord& record) {
     const int erdi_before = last ? last->erdi : 0;
     history.push_back({time_ns, flags, erdi, failed});
 
-    // Log the path defects that changed
+    // Log the path defects that changed, except those with AIS, which the action checks log
+    const uint16_t logged = path_ais_mask(port, rx_ports_[port]->active().standard[port]);
     for (const auto& bit : kFlagBits) {
-      if (((flags ^ before) & bit.flag) && !(bit.flag & (kSlotUneq | kSlotVcAis)))
+      if (((flags ^ before) & bit.flag) && !(bit.flag & logged))
         defects_.push_back({port, slot, bit.name, (flags & bit.flag) != 0, record.index, time_ns});
     }
     if (erdi != erdi_before)
