@@ -174,12 +174,16 @@ frame of every entry and exit is therefore checked to within a third of a
 frame.
 
 The drop bus must carry AIS for PLM-P and VC-AIS, for UNEQ-P and TIM-P as
-``CA_ENABLE`` gives, and for the server defects, as in the other runs. Four
-slots are add slots, and the code in G1 bits 5 to 7 of each must be the code of
+``CA_ENABLE`` gives, and for the server defects, as in the other runs. STS-1
+number 10 of port 0 and numbers 10, 11 and 20 of port 1 are switched to add
+mode in frame 6, and the code in G1 bits 5 to 7 of each must be the code of
 the action record of the receive slot within the behavior table's bound (one
 frame on SONET ports, two on SDH ports) plus 4 µs. A code other than the
 no-defect code must be held for 20 frames (SONET) or one frame (SDH) before it
 changes.
 
 The 64-byte trace format and the TIM-P action on SONET ports are not run,
-because three 64-byte messages take 192 frames.
+because three 64-byte messages take 192 frames. The ``irq`` output is not
+compared, only the event bits behind it. The H4 phase is held from frame 8,
+because the specification does not say whether the first H4 byte after reset
+is in sequence.
