@@ -126,6 +126,16 @@ fails because the block differs from the specification.
        sent pointer 468 with NDF and then 522 with NDF in the next frame. The
        three other add slots switched in the same frame pass. Whether the
        tracker or the block is wrong was not examined.
+   * - ``path_defects`` (120 frames, seed 52)
+     - The tracker error on add slot 192 in frame 10 is seen here as well.
+       Every read of slot 404 agrees with the model, which raises TIM-P in
+       frame 64 and clears it in frame 112. The transmit G1 of the add slot
+       404 changes to the RDI code 0.34 frames into both frames, before the
+       model's path record that carries the change, and the alarm state read
+       0.41 frames earlier still shows the old state. The block's TIM-P
+       reaches the transmit side less than a frame before the H4 record of
+       the model. Whether the model dates the record late or the block sends
+       TIM-P before its H4 record was not examined.
 
 Weaknesses
 ----------
