@@ -370,7 +370,8 @@ void Model::path_report(std::ostream& out) {
                                   [&](const FlagBit& bit) { return defect.name == bit.name; });
     if (defect.slot < 0 || !path) continue;
     out << "model: port " << defect.port << " slot " << defect.slot << " " << defect.name
-        << (defect.raised ? " raised" : " cleared") << " in frame " << defect.frame << std::endl;
+        << (defect.raised ? " raised" : " cleared") << " in frame " << defect.frame << " at "
+        << defect.time_ns / kFrameNs << " frames" << std::endl;
   }
 }
 
