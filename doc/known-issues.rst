@@ -14,13 +14,6 @@ Features not built
 
    * - Feature
      - Reason
-   * - Top-level checks of the VT side of the alarm and PM units
-     - ``lo_vt15`` and ``lo_tu12`` with ``--lo-alarm`` read ``VT_STATE``
-       (region 1) and ``VT_EBC`` (region 8) and check the transmit V5 and K4
-       of the lane. They fail until that side is built: ``VT_STATE`` reads 0
-       where the model has the LOP-V flag and its action from the clearing
-       sweep on, and the transmit V5 carries no RDI-V for VTs whose receive
-       action has it. Both runs are in the known failures.
    * - ``make coverage``, ``make formal``, ``make pnr``
      - Not written yet.
    * - Synthesis of the whole block as one design
@@ -45,21 +38,6 @@ Failing top-level runs
 
    * - Run
      - Reason
-   * - ``lo_vt15`` and ``lo_tu12`` with ``--lo-alarm``
-     - The VT side of ``aoh_alarm`` and ``aoh_bermon`` is not built (see
-       "Features not built"). In the TU-12 run (seed 64) ``VT_STATE`` reads 0
-       where the model has a defect or an action (209 reads), ``VT_EBC``
-       reads 0 where the model counts BIP-2 or REI-V (39 reads), the transmit
-       V5 carries no RDI-V for VTs in LOP-V or AIS-V (68 V5 bytes) and no
-       REI-V bit is sent for the 7 to 8 receive records with BIP-2 errors.
-       The harness's transmit tracker also reports an SPE length error on
-       every lane slot from frame 5 once the transmit lane is built, which
-       was not examined. In the VT1.5 run (seed 63) every ``VT_STATE`` read
-       fails, because a SONET VT without defect has the ERDI-V code ``001``
-       in its action, and the transmit K4 carries ERDI-V ``000`` where the
-       action has ``001``, with the same ``VT_EBC``, RDI-V, REI-V and SPE
-       length failures. The same scenarios without ``--lo-alarm`` check the
-       receive side and pass.
    * - −100,+100 ppm over 256 frames (seed 14)
      - Target 3 is missed on one port by the model's figure. The run has no
        elastic-store slip, but every head of port 3 (SONET, 192 slots) sent 36
@@ -110,17 +88,8 @@ Failing top-level runs
        episode to accept the new offset. The drop tracker now waits for a
        mark at the new offset, and the 48-frame run was not repeated with
        that change.
-   * - ``path_defects`` (36 frames, seed 51)
-     - The model finds no mismatch: every path status, alarm state and event
-       read, the drop AIS and the transmit G1 codes agree with it. The
-       harness's transmit payload tracker reports an SPE length error on add
-       slot 192 in frame 10. The slot was switched to add mode in frame 6 and
-       sent pointer 468 with NDF and then 522 with NDF in the next frame. The
-       three other add slots switched in the same frame pass. Whether the
-       tracker or the block is wrong was not examined.
    * - ``path_defects`` (120 frames, seed 52)
-     - The tracker error on add slot 192 in frame 10 is seen here as well.
-       Every read of slot 404 agrees with the model, which raises TIM-P in
+     - Every read of slot 404 agrees with the model, which raises TIM-P in
        frame 64 and clears it in frame 112. The transmit G1 of the add slot
        404 changes to the RDI code 0.34 frames into both frames, before the
        model's path record that carries the change, and the alarm state read
@@ -285,7 +254,10 @@ Weaknesses
      - A VT without a record since a reset reads the SONET server code
        ``{1, 1, 101}`` in ``VT_STATE`` and on ``vt_ca``, also on an SDH lane.
        The transmit side of ``aoh_lo`` takes only ``rdi`` on SDH ports, so
-       the line is not affected.
+       the line is not affected. The region 9 tables of ``aoh_lo`` give the
+       same VT the SDH code ``100`` until its first record, so the two units
+       differ there. The lo section states ``{1, 1, 101}`` for the alarm unit,
+       and the model follows it.
    * - VT tables of the alarm unit
      - The receive VT table (1,344 × 14 bits) and the transmit state (84 ×
        224 bits) and action (84 × 80 bits) tables go through

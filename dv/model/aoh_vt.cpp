@@ -48,6 +48,11 @@ VtModel::VtModel(const aoh::RunConfig& config) : config_(config) {
     vt.pointer.reset();
     vt.action.erdi = sonet_ ? 5 : 4;
     note(v, 0);
+
+    // Give VT_STATE the server action of a cleared VT, which is {1, 1, 101} on both standards
+    // (lo section, "Alarm unit")
+    uint32_t& cleared = vt.seen.back().state;
+    cleared = (cleared & ~(7u << 18)) | (5u << 18);
   }
 }
 
