@@ -67,9 +67,8 @@ The default build carries `aoh_lo`, and `BUILD=nolo` leaves it out. With its
 lanes disabled, which is the reset state, the two builds behave alike at every
 port, except that the status channel of the alarm unit carries one VT record
 more per sweep. VT defects reach the VT registers and interrupt of the alarm
-unit, and the transmit side sends the REI-V, RDI-V and ERDI-V of each VT. The
-VT side of the PM unit is not built yet, so VT defects reach no PM counter
-(`doc/known-issues.rst`).
+unit and the VT counters of the PM unit, and the transmit side sends the REI-V,
+RDI-V and ERDI-V of each VT.
 
 ## Using it
 
