@@ -31,6 +31,14 @@ constexpr int64_t kStoreIncLevel = 5;
 constexpr int64_t kStoreDecLevel = 11;
 constexpr uint64_t kStoreSpacing = 3;
 
+// A byte reaches the elastic store's fill 2 + 3 cycles after the framer's output word
+// (rxline, hoptr), one edge to take it from the store's input, and 5 tx_clk cycles of
+// the crossing. A head decides from the fill 3 + 48 + 51 tx_clk cycles before its H1
+// is on the line (ptrgen, xc, txoh).
+constexpr int kStoreInputCycles = 2 + 3 + 1;
+constexpr int kStoreCrossingCycles = 5;
+constexpr int kStoreDecisionLead = 3 + 48 + 51;
+
 // Lead of a slot AIS declaration over the transmit H1 that must already carry all-ones
 // H1H2: the status latency, the receive units up to the pointer interpreter, and the
 // cross-connect and transmit overhead columns, with margin for registers between units
@@ -83,7 +91,11 @@ struct Model::ReceiveSink : PayloadSink {
       queue.push_back(entry);
     }
     history[slot][written[slot]++ % kHistory] = entry;
-    model->rx_payload_bytes_[slot]++;
+
+    // Note when the byte counts in the fill of its store
+    const uint64_t counted = model->rx_cycle_ + model->rx_ports_[port]->output_lag() + kStoreInputCycles;
+    const uint64_t index = model->rx_payload_bytes_[slot]++;
+    model->rx_store_ns_[slot][index % kStoreRing] = model->rx_time(counted) + model->tx_time(kStoreCrossingCycles);
   }
 
   void resync(int slot) override {
@@ -987,6 +999,7 @@ void Model::missing_rdi_l(int port, uint8_t k2) {
 
 void Model::store_decision(int port, int slot) {
   // Run an ideal store for the head with the default levels of the pointer generator.
+  // It decides at the block's decision point, from the bytes the block's store holds then.
   // Its fill is taken from the first justification the block sends, because the
   // starting fill depends on the receive and transmit frame phases.
   StoreModel& store = stores_[slot];
@@ -999,7 +1012,13 @@ void Model::store_decision(int port, int slot) {
     store = StoreModel{};
     return;
   }
-  const uint64_t written = rx_payload_bytes_[slot];
+  // Count the bytes that were in the store at the block's decision
+  const double decision_ns = tx_time(tx_cycle_) - tx_time(kStoreDecisionLead);
+  uint64_t written = rx_payload_bytes_[slot];
+  for (int late = 0; late < kStoreRing && written > 0; late++) {
+    if (rx_store_ns_[slot][(written - 1) % kStoreRing] <= decision_ns) break;
+    written--;
+  }
   if (!store.started) {
     store.started = true;
     store.slot = slot;

@@ -163,7 +163,17 @@ void PortModel::idle(int count) { stream_bytes_ += count; }
 void PortModel::push(const uint8_t* bytes, int count, bool los, uint64_t cycle) {
   los_ = los;
   cycle_ = cycle;
-  for (int i = 0; i < count; i++) byte(bytes[i]);
+  for (int i = 0; i < count; i++) {
+    word_byte_ = i;
+    byte(bytes[i]);
+  }
+}
+
+// Cycles from the line word of the current byte to the framer's output word. That word
+// leaves 4 cycles after the line word holding its first byte, which can be the word before.
+int PortModel::output_lag() const {
+  const int lanes = n_ / aoh::kRounds;
+  return word_byte_ >= interleave_ % lanes ? 4 : 3;
 }
 
 void PortModel::byte(uint8_t raw) {

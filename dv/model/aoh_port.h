@@ -90,6 +90,7 @@ class PortModel {
   bool lof() const { return lof_; }
   bool in_frame() const { return synced_ && !oof_; }
   bool held() const { return hold_; }
+  int output_lag() const;
   bool ais_l() const { return ais_l_; }
   bool ones_now(int slot) const;
   uint32_t live_signature(int slot) const;
@@ -194,6 +195,7 @@ class PortModel {
   // Framer
   uint64_t stream_bytes_ = 0;
   uint64_t cycle_ = 0;
+  int word_byte_ = 0;
   bool los_ = false;
   bool synced_ = false;
   bool oof_ = true;
