@@ -62,6 +62,25 @@ sends the all-ones H1H2 of start-up where the model looks for its NDF. When you
 move the events of a scenario, every check it had must still fall inside the
 run, and the run must be repeated.
 
+Clock offset runs
+-----------------
+
+The model follows the justifications of every head with an ideal elastic store
+that uses the reset values of ``INC_LEVEL``, ``DEC_LEVEL`` and ``MIN_SPACING``.
+It decides where the block decides, 102 ``tx_clk`` cycles before the head's H1
+is on ``tx_data`` (3 in the pointer generator, 48 in the cross-connect and 51 in
+the transmit overhead unit), and counts only the receive bytes that are in the
+store then. A byte counts 9 or 10 ``rx_clk`` cycles after its line word (the
+framer, the line and pointer units, and the edge that writes the store's input)
+plus 5 ``tx_clk`` cycles of the crossing. The starting fill is taken from the
+block's first justification. A head passes when its net justification count
+over the run is within one of the ideal store's.
+
+Because both sides pause for the three overhead columns, 0 to 3 bytes of a slot
+can be in flight at the decision, and the number changes as the two frame
+phases drift. The run with ``--rx-phase 4061`` at -100,+100 ppm moves the
+overhead columns of every receive port through that window within 40 frames.
+
 AIS timing sweep
 ----------------
 
