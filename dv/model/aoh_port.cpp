@@ -256,12 +256,16 @@ void PortModel::start_alignment(uint64_t a2_end) {
   if (!same) {
     realignments_++;
     b1_valid_ = false;
+    // Keep each slot's pointer state, marks and J1 row. The marks go on at the active
+    // offset in the new timing, so the next SPE start is found by its offset, not by count.
     for (int p = 0; p < n_; p++) {
-      slots_[p].b2_valid = false;
-      slots_[p].b2_sum = 0;
-      if (slots_[p].valid) sink_->resync(slot_[p]);
-      slots_[p].valid = false;
-      slots_[p].count = -1;
+      Slot& slot = slots_[p];
+      slot.b2_valid = false;
+      slot.b2_sum = 0;
+      if (!slot.valid) continue;
+      sink_->resync(slot_[p]);
+      slot.held = true;
+      slot.stream_anchor = slots_[head_[p]].pointer.offset();
     }
     row_ = 0;
     column_ = 1;
@@ -535,14 +539,15 @@ void PortModel::spe_byte(int position, uint8_t value, int index) {
 
   // Number the POH column bytes of a head by their row against the row of its J1
   if (head_[position] == position) {
-    if (j1) slot.j1_row = row_;
+    // Ignore J1 and POH bytes during hold, so the J1 row is kept from the last processed J1
+    if (j1 && !hold_) slot.j1_row = row_;
     const int column = slot.pointer.offset() % 87;
     const bool poh = index < 0 ? column == 86 : index % 87 == column;
     if (poh && slot.j1_row >= 0 && !hold_) poh_byte(position, value, (row_ - slot.j1_row + 9) % 9);
 
     // Count the rest of the SPE one row further after a POH byte in H3, because the
     // next POH byte of the SPE is in column 89 of the same row 3
-    if (poh && index < 0 && slot.j1_row >= 0) slot.j1_row = (slot.j1_row + 8) % 9;
+    if (poh && index < 0 && slot.j1_row >= 0 && !hold_) slot.j1_row = (slot.j1_row + 8) % 9;
   }
   sink_->spe(slot_[position], value, j1);
 }
