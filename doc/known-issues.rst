@@ -63,27 +63,6 @@ Failing top-level runs
        fails on every head within 40 frames, and an ideal store that counts
        only the bytes that reached the store matched the block's increments
        there. The model must be fixed.
-   * - ``b1_slip``
-     - A replay of the first slip alone (the scenario's events up to frame 13,
-       24 frames) that reads ``B3_COUNT`` and ``REI_COUNT`` of every slot of
-       port 1 at each frame start gives the first divergence. The reads at the
-       starts of frames 16 and 17 give REI-P counts on 30 slots where the model
-       counts none, and B3 counts differ on 33 slots from the reads at frame 18
-       on (the model prints only its first 40 mismatches, which end there).
-       Port 1 is out of frame from frame 15 to the start of frame 16. The SPE
-       marks go on at the held offset (hoptr section, "Hold, restart and
-       reset") and POH bytes are numbered against the slot's last J1 row
-       (hopoh section), so the block counts the G1 bytes that follow the new
-       alignment before the slot's next J1. The model restarts each slot's SPE
-       count at a new alignment and ignores its bytes up to the next J1, so the
-       model is wrong for REI-P. Its B3 gap was not analysed, and the model was
-       not changed. The drop tracker now waits after a slip until each slot
-       marks the line's offset again, which removed its report from the replay.
-       The transmit tracker then reported payload bytes of slot 645 in frame 22,
-       and it now waits for the drop tracker of its slot as well. The scenario
-       run for 24 frames (first slip only) now shows no tracker report and the
-       same 30 REI-P and 33 B3 counter mismatches. The 56-frame run was not
-       repeated.
    * - Random run of seed 45 (4 × STS-192, SDH, 48 frames)
      - The model finds no mismatch since it takes UNEQ-P from the path record
        after H4 and judges a missing RDI-L against the receive record after the
