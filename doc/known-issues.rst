@@ -46,23 +46,6 @@ Failing top-level runs
 
    * - Run
      - Reason
-   * - −100,+100 ppm over 256 frames (seed 14)
-     - Target 3 is missed on one port by the model's figure. The run has no
-       elastic-store slip, but every head of port 3 (SONET, 192 slots) sent 36
-       increments over 245 frames where the model's ideal store has 39. The
-       block follows the pointer generator section: a head decides from its
-       store's fill 102 ``tx_clk`` cycles before its H1 is on the line, and a
-       byte counts in the fill only after the receive pipeline and the
-       crossing. The ideal store counts every byte that was on the receive
-       line until the H1 is on the transmit line, so it also counts 0 to 3
-       bytes in flight, as many as the receive frame has SPE bytes of the slot
-       in those 116 cycles or so. It takes its fill from the block's first
-       justification, and on port 3 the three overhead columns of the receive
-       frame drift into that window from about frame 236, so the ideal fill
-       ends 3 bytes low. The same run with ``--rx-phase 4061 --frames 40``
-       fails on every head within 40 frames, and an ideal store that counts
-       only the bytes that reached the store matched the block's increments
-       there. The model must be fixed.
    * - Random run of seed 45 (4 × STS-192, SDH, 48 frames)
      - The model finds no mismatch since it takes UNEQ-P from the path record
        after H4 and judges a missing RDI-L against the receive record after the

@@ -110,7 +110,7 @@ are pessimistic and speeds are given per CPU second.
 | Unit testbenches | 10 testbenches, 248 tests. The last CI run passed all but the two `lo/ais_restart` tests, which pass since the drop marks follow the placement rule. The alarm, bermon, csr and lo testbenches, which the VT side changed, were rerun and pass | `make test-units UNITS="alarm bermon csr lo"` |
 | Target 1: BER 1e-3, 96 frames, 768 slots | 0 OOF, 0 LOP and 0 false pointer events on 4 × STS-192 (mixed standards, seed 11) and 1 × STS-768 (SDH, seed 12). Both runs pass against the model with every one of 3,228 and 3,111 counter reads equal (B1, B2, REI-L, B3, REI-P, PJE) and no drop or transmit payload mismatch | `make test` |
 | Target 2: AIS-P and RDI within the table's bounds | `alt_ais_ptr`, `lof_under_aisl` (SONET and SDH), `ndf_after_justification`, `ci_corrupt_192c`, `directed_ptr`, `rx_dec_h3`, `reset_rx` and `reset_tx` pass against the model. `ais_timing_sweep` passes: 465 LOP-P declarations reach every offset from 0 to 399 cycles before the transmit H1 of the output head that carries them, every one with all-ones H1H2 at the first or second H1 (at the first from 128 cycles before it) and the first all-ones byte at most 1.41 µs after declaration | `make test` |
-| Target 3: ±100 ppm, 256 frames | +100,−100 ppm (seed 13): no slip, 27,648 transmit decrements, every one of 768 heads within one justification of the model's ideal store, and the run passes. −100,+100 ppm (seed 14): no slip and three ports within one, but every head of port 3 sent 36 increments against 39, so the target is missed there and the run is listed | `make test` |
+| Target 3: ±100 ppm, 256 frames | +100,−100 ppm (seed 13): no slip, 27,648 transmit decrements, every one of 768 heads within one justification of the model's ideal store, and the run passes. −100,+100 ppm (seed 14): no slip, 29,568 transmit increments, and the 768 tracked heads sent exactly the 28,800 justifications of the ideal store, so the run passes | `make test` |
 | SNCP, bank copy and add groups | `sncp_sf` (AIS-P and LOP-P, both inputs failed, a switch on a swap boundary) and `sncp_sd_hold` (EXC and DEG with hold-off, wait-to-restore and revertive return) pass against the model. `sncp_group` fails and is listed in `doc/known-issues.rst`. In these runs the bank copy, the writes refused during a copy or a pending swap, the map reads and the STS-3c add group set by its head alone agreed with the model | `make test` |
 | Synthesis, whole block assembled from the units | 2,257,523 cells, 653,984 flops, 472 macros (3.87 Mbit), 472,462 µm². Worst setup slack by the layout estimate +10 ps on both clocks. Before buffering the slow-corner slack is negative in most units (see `doc/known-issues.rst`) | `make synth` |
 | Mutants | 27 rows in `dv/mutants/mutants.tsv`. All 27 pass in CI: each is killed by the unit test that its row names, or is one of the rows that the table records as proved equivalent or waived | `make test` in CI |
