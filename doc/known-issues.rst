@@ -202,6 +202,12 @@ Weaknesses
    * - Synthesis lint warning SV-276
      - Reads of 48-entry tables with a 6-bit round index are reported as able
        to pass the end of the table. The index never exceeds 47.
+   * - Ideal store without the cross-connect
+     - The model's ideal store takes the head decision 102 ``tx_clk`` cycles
+       before the H1 is on ``tx_data``, 48 of them in the cross-connect. The
+       specification gives no transmit latency for ``BUILD=noxc``, so there the
+       ideal store can be one byte off the block's store. No run of
+       that build has a clock offset.
    * - Random runs
      - A bank swap rewrites standby entries with their own source only,
        because neither the model nor the transmit monitor follows the
