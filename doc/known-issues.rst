@@ -195,16 +195,21 @@ Weaknesses
        of the next receive frame, and does not judge the drop bus of the
        frame in which a defect is declared.
    * - CI time on two cores
-     - Most of a top-level run is the simulator model of ``aoh_top``, which
-       runs at about 5,900 to 7,500 receive cycles per CPU second
-       (``make speed``). One ``.ci/run``, taken when the model ran at about
-       3,000, took 4,346 s of wall time and 29,677 s of CPU time on eight
-       cores, with the two 256-frame runs (3,200 s each) as the longest
-       chain. On two cores that CPU time alone was over four hours, and CI
-       has not been timed again since. Compiler options (``-O2`` for the model
-       code, ``--x-assign fast``) and the harness's own C++ gave no gain.
-       Closing the gap needs a still faster model of the RTL or the target
-       runs moved out of the per-landing CI.
+     - The 60-minute budget and the 120-minute limit on two cores are missed,
+       by estimate. The last ``bash .ci/run`` on eight cores took 2,674 s of
+       wall time and 19,093 s of CPU time (29,677 s before the alarm tables
+       and the checkers were rewritten for the simulator). Two cores were not
+       measured, but that CPU time alone is about 160 minutes there. The
+       top-level runs take 13,652 s of it, of which the two 256-frame target
+       runs take 3,548 s and the 120-frame ``path_defects`` run 841 s, and the
+       unit tests 4,020 s. The simulator model of ``aoh_top`` runs at about
+       5,600 to 7,500 receive cycles per CPU second (``make speed``). The
+       options ``-O2`` for the model code and ``--x-assign fast`` gave no
+       gain, and a clang build ran about 6% faster in one run beside the
+       usual build and was not taken. Closing the gap needs a
+       still faster model of the RTL, shorter scenario runs (``lof_under_aisl``
+       runs 100 frames twice) or the longest runs moved out of the
+       per-landing CI.
    * - TIM-V and ``TRACE_STABLE`` of the VTs
      - The two 1,344-bit vectors stay in flops outside the trace engine's state
        RAM. In that RAM they would need a third read port, because the overhead
@@ -247,13 +252,6 @@ Weaknesses
        of that build. The synthesis settings define no ``AOH_HAS_LO`` and have no
        ``aoh_lo`` unit, so the figures of ``make synth`` leave out ``aoh_lo``
        and the VT tables of the alarm and performance units.
-   * - Top-level runs with the 53-record sweep
-     - The VT record lengthens the sweep of the default build by 2 ``rx_clk``
-       cycles, and the selector latency by 4. Of the top-level list only a
-       short run (4 × STS-192, 8 frames, BER 1e-4, seed 11) was run on the
-       default build since, and it passes against the model. The AIS timing
-       runs (``ais_timing_sweep``, ``reset_rx``) and the SNCP runs were not
-       rerun.
    * - VT crossing latency
      - The alarm unit test ``vt_latency`` (seed 43) measured 27.6 µs at worst
        over 12 records placed at random, against the bound of 8,925

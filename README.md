@@ -106,17 +106,18 @@ are pessimistic and speeds are given per CPU second.
 | --- | --- | --- |
 | Lint | Verilator `-Wall`, slang and the Verible format check clean on the default, `nolo` and `noxc` builds | `make lint` |
 | Synthesis lint | no latch, loop, undriven or multiply driven net in any build | `make elab` |
-| Unit testbenches | 10 testbenches, 248 tests. The last CI run passed all but the two `lo/ais_restart` tests, which pass since the drop marks follow the placement rule. The alarm, bermon, csr and lo testbenches, which the VT side changed, were rerun and pass | `make test-units UNITS="alarm bermon csr lo"` |
+| Unit testbenches | 10 testbenches, 249 tests, all pass in the last CI run | `make test` in `bash .ci/run` |
 | Target 1: BER 1e-3, 96 frames, 768 slots | 0 OOF, 0 LOP and 0 false pointer events on 4 × STS-192 (mixed standards, seed 11) and 1 × STS-768 (SDH, seed 12). Both runs pass against the model with every one of 3,228 and 3,111 counter reads equal (B1, B2, REI-L, B3, REI-P, PJE) and no drop or transmit payload mismatch | `make test` |
 | Target 2: AIS-P and RDI within the table's bounds | `alt_ais_ptr`, `lof_under_aisl` (SONET and SDH), `ndf_after_justification`, `ci_corrupt_192c`, `directed_ptr`, `rx_dec_h3`, `reset_rx` and `reset_tx` pass against the model. `ais_timing_sweep` passes: 465 LOP-P declarations reach every offset from 0 to 399 cycles before the transmit H1 of the output head that carries them, every one with all-ones H1H2 at the first or second H1 (at the first from 128 cycles before it) and the first all-ones byte at most 1.41 µs after declaration | `make test` |
 | Target 3: ±100 ppm, 256 frames | +100,−100 ppm (seed 13): no slip, 27,648 transmit decrements, every one of 768 heads within one justification of the model's ideal store, and the run passes. −100,+100 ppm (seed 14): no slip, 29,568 transmit increments, and the 768 tracked heads sent exactly the 28,800 justifications of the ideal store, so the run passes | `make test` |
+| Path overhead defects | `path_defects` (36 frames, seed 51) passes: PLM-P, PDI-P, VC-AIS, RDI-P, ERDI-P and LOM on SONET and SDH ports, with every path status, alarm state and event read, the drop AIS and the transmit G1 codes of add slots equal to the model. The 120-frame run with TIM-P (seed 52) fails on the transmit G1 timing of one add slot and is listed in `doc/known-issues.rst` | `make test` |
 | Target 2 for VT and TU: AIS-V within the table's bounds | `lo_vt15` (VT1.5, seed 61) and `lo_tu12` (TU-12, seed 62) pass against the model, with every drop byte of the lane, its AIS-V and V5 marks and the region 9 tables compared. The first AIS-V drop byte came at most 4.5 µs (VT1.5, 29 onsets) and 3.7 µs (TU-12, 2 onsets) after the record that declared it, against 500 µs and 1,000 µs. With `--lo-alarm` (seeds 63 and 64) the same scenarios also pass with `VT_STATE`, `VT_EBC` and the transmit V5 and K4 of the lane compared | `make test` |
 | SNCP, bank copy and add groups | `sncp_sf` (AIS-P and LOP-P, both inputs failed, a switch on a swap boundary) `sncp_sd_hold` (EXC and DEG with hold-off, wait-to-restore and revertive return) and `sncp_group` (STS-3c and STS-12c groups) pass against the model. In these runs the bank copy, the writes refused during a copy or a pending swap, the map reads and the STS-3c add group set by its head alone agreed with the model | `make test` |
 | Synthesis, whole block assembled from the units | 2,257,523 cells, 653,984 flops, 472 macros (3.87 Mbit), 472,462 µm². Worst setup slack by the layout estimate +10 ps on both clocks. Before buffering the slow-corner slack is negative in most units (see `doc/known-issues.rst`) | `make synth` |
-| Mutants | 29 rows in `dv/mutants/mutants.tsv`: 27 of the other units and 2 of `aoh_lo`. Each is killed by the unit test that its row names, or is one of the rows that the table records as proved equivalent or waived. Row 30 passed all 47 `lo` tests and is killed by the checker of `aoh_lo_regs` (the access engine idle after its answer) | `make test` in CI, `make mutants` |
-| Unit test and mutant CPU time | The CI run below spent about 4,100 CPU s on unit tests and 3,632 s on mutants. With one build thread and the compile cache of `tools/flow.mk` the `xc` testbench takes 209 CPU s instead of 283, and `lo/j2/1` (run alone with the unit command) takes 212 s instead of 261 with its shorter run. The proofs of mutants 10 and 22 take 59 and 44 s instead of 181 and 231, and mutants 8, 10, 11, 18, 22 and 23, which took 2,102 s in that CI run, take 509 s together. Each mutant now elaborates the design in slang (about a second) before its test, in place of the Verilator lint of about 37 CPU s | `python3 dv/run_tests.py --units xc --jobs 1`, `python3 dv/mutants/proofs/prove.py 22`, `make mutants JOBS=1` with `--ids 8 10 11 18 22 23` added |
-| Harness speed | about 5,900 to 7,500 receive cycles per CPU second (4 × STS-192, 8 frames, BER 1e-3), depending on the load of the shared machine | `make speed` |
-| CI | 4,346 s of wall time and 29,677 s of CPU time in one pool of 8 jobs (the last run before this README, which failed one random run of the `nolo` build on a model fault fixed since). On two cores that CPU time alone is over four hours, far over the 60-minute budget and the 120-minute limit (`doc/known-issues.rst`) | `bash .ci/run` |
+| Mutants | 29 rows in `dv/mutants/mutants.tsv`: 27 of the other units and 2 of `aoh_lo`. All 29 pass in the last CI run: each is killed by the unit test that its row names, or is one of the rows that the table records as proved equivalent (10, 22) or waived (3, 8). Row 30 passed all 47 `lo` tests and is killed by the checker of `aoh_lo_regs` (the access engine idle after its answer) | `make test` in `bash .ci/run` |
+| Unit test and mutant CPU time | 4,020 CPU s for the 249 unit tests and 457 CPU s for the 29 mutants in the last CI run, against about 4,100 and 3,632 s before. Each mutant runs the one test its row names and elaborates the design in slang before it. The proofs of mutants 10 and 22 took 60 CPU s each | `bash .ci/run` |
+| Harness speed | about 5,900 to 7,500 receive cycles per CPU second (4 × STS-192, 8 frames, BER 1e-3), depending on the load of the shared machine, against about 2,500 to 3,000 before the alarm tables and checkers were rewritten. The 256-frame runs of the last CI ran at 5,620 and 5,690 receive cycles per CPU second with eight jobs beside each other | `make speed`, `bash .ci/run` |
+| CI | 313 passed, 0 failed, 2 known failures, in 2,674 s of wall time and 19,093 s of CPU time in one pool of 8 jobs on a clean clone: top-level runs 13,652 s, unit tests 4,020 s, builds 868 s, mutants 457 s, lint and elab 97 s. Two cores were not measured. Divided between two cores, that CPU time alone is about 160 minutes, over the 60-minute budget and the 120-minute limit (`doc/known-issues.rst`) | `bash .ci/run` |
 
 ## Layout
 
