@@ -1,7 +1,7 @@
 // One-read one-write register file macro model
 
 module aoh_regfile_model #(
-    parameter  int WORDS  = 128,
+    parameter  int WORDS  = 64,
     parameter  int WIDTH  = 64,
     localparam int ADDR_W = $clog2(WORDS)
 ) (

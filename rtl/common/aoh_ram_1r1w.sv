@@ -23,9 +23,10 @@ module aoh_ram_1r1w #(
 
   if (USE_MACRO) begin : g_macro
 `ifdef AOH_MACROS
-    // Tile by depth and width, with the 64-word macro for tables of up to 64 entries
-    localparam bit SHORT = DEPTH <= 64;
-    localparam int TILE_D = SHORT ? 64 : 128;
+    // Tile by depth and width from the 64-word register file. The 128-word
+    // file is not used: its abstract puts most of its signal pins on or beside
+    // its own M4 rails, where no wire can land without a spacing fault.
+    localparam int TILE_D = 64;
     localparam int TILE_A = $clog2(TILE_D);
     localparam int TILE_W = 64;
     localparam int ROWS_T = (DEPTH + TILE_D - 1) / TILE_D;
@@ -55,31 +56,17 @@ module aoh_ram_1r1w #(
       assign rsel = (ROWS_T == 1) || (32'(raddr >> TILE_A) == r);
       assign wsel = (ROWS_T == 1) || (32'(waddr >> TILE_A) == r);
       for (genvar c = 0; c < COLS_T; c++) begin : g_col
-        if (SHORT) begin : g_rf64
-          fakeregfile_64x64 u_rf (
-              .rclk     (clk),
-              .wclk     (clk),
-              .ren_in   (re && rsel),
-              .raddr_in (tile_raddr),
-              .rdata_out(tile_rdata[r][c*TILE_W+:TILE_W]),
-              .wen_in   (we && wsel),
-              .waddr_in (tile_waddr),
-              .wdata_in (wide_wdata[c*TILE_W+:TILE_W]),
-              .wmask_in ({TILE_W{1'b1}})
-          );
-        end else begin : g_rf128
-          fakeregfile_128x64 u_rf (
-              .rclk     (clk),
-              .wclk     (clk),
-              .ren_in   (re && rsel),
-              .raddr_in (tile_raddr),
-              .rdata_out(tile_rdata[r][c*TILE_W+:TILE_W]),
-              .wen_in   (we && wsel),
-              .waddr_in (tile_waddr),
-              .wdata_in (wide_wdata[c*TILE_W+:TILE_W]),
-              .wmask_in ({TILE_W{1'b1}})
-          );
-        end
+        fakeregfile_64x64 u_rf (
+            .rclk     (clk),
+            .wclk     (clk),
+            .ren_in   (re && rsel),
+            .raddr_in (tile_raddr),
+            .rdata_out(tile_rdata[r][c*TILE_W+:TILE_W]),
+            .wen_in   (we && wsel),
+            .waddr_in (tile_waddr),
+            .wdata_in (wide_wdata[c*TILE_W+:TILE_W]),
+            .wmask_in ({TILE_W{1'b1}})
+        );
       end
     end
 

@@ -43,9 +43,9 @@ CLOCKS_rxfrm  = rx_clk clk
 CLOCKS_rxline = rx_clk clk
 CLOCKS_hoptr  = rx_clk clk
 CLOCKS_hopoh  = rx_clk clk
-MACROS_hopoh  = fakeregfile_128x64 fakeregfile_64x64
+MACROS_hopoh  = fakeregfile_64x64
 CLOCKS_bermon = rx_clk clk
-MACROS_bermon = fakeregfile_128x64 fakeregfile_64x64
+MACROS_bermon = fakeregfile_64x64
 ASYNC_bermon  = pm_strobe
 # The 150 and 108 register files have all their pins on one narrow edge and
 # need open channels beside it, as in the elastic stores
@@ -59,7 +59,7 @@ MACROS_xc     = fakeram7_256x32
 
 # Elastic stores
 CLOCKS_es     = rx_clk rx_clk tx_clk tx_clk
-MACROS_es     = fakeregfile_128x64
+MACROS_es     = fakeregfile_64x64
 # At 45% the macro placer narrowed the gaps between the 96 macros to 0.27 um,
 # and detailed routing could not reach their pins without spacing faults
 UTILIZATION_es = 30
@@ -89,7 +89,7 @@ ASYNC_csr      = pm_strobe
 
 # Consequent actions, status channel and interrupts
 CLOCKS_alarm  = rx_clk rx_clk tx_clk tx_clk
-MACROS_alarm  = fakeregfile_128x64
+MACROS_alarm  = fakeregfile_64x64
 IN_RX_alarm   = rx_rst_n rx_xrst_n cfg_rx.* line_st.* ptr_evt.* poh_evt.* sfsd.* rx.* lo_drop.* vt_evt.*
 OUT_RX_alarm  = drop_*
 IN_TX_alarm   = tx_rst_n tx_xrst_n rx_busy_tx cfg_tx.* regs.req regs.we regs.addr* regs.wdata* tx_tt.* \
@@ -99,7 +99,7 @@ OUT_TX_alarm  = regs.ack regs.err regs.rdata* ca.ca* ca.rdi_l* ca.rx_lost* ca.pa
 
 # Low-order processor
 CLOCKS_lo     = rx_clk rx_clk tx_clk tx_clk
-MACROS_lo     = fakeregfile_128x64
+MACROS_lo     = fakeregfile_64x64
 # At 45% the channels between the 520 macros were short of tracks in
 # global routing
 UTILIZATION_lo = 30
