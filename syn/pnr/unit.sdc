@@ -13,6 +13,21 @@ proc setting {name} {
   return {}
 }
 
+# Measure the port delays from the clock pin of one register of the clock.
+# The register of the neighbouring unit at the other end of a port hangs on a
+# clock tree like this one, so after clock tree synthesis a delay from the
+# ideal edge would ask hold repair to fill every input path with the whole
+# insertion delay and would take it from every output path.
+proc reference_pin {name} {
+  foreach pin [all_registers -clock $name -clock_pins] {
+    set cell [get_cells -of_objects $pin]
+    if {[string match DFF* [get_property $cell ref_name]]} {
+      return [list -reference_pin $pin]
+    }
+  }
+  error "clock $name clocks no flop"
+}
+
 # Create the clocks from name and port pairs
 set clocks {}
 foreach {name port} $::env(PNR_CLOCKS) {
@@ -31,10 +46,11 @@ foreach name $clocks {
     set inputs [get_ports [setting PNR_INPUTS_$name]]
     set outputs [get_ports [setting PNR_OUTPUTS_$name]]
   }
-  set_input_delay -max $in_max -clock $name $inputs
-  set_input_delay -min $in_min -clock $name $inputs
-  set_output_delay -max $out_max -clock $name $outputs
-  set_output_delay -min $out_min -clock $name $outputs
+  set ref [reference_pin $name]
+  set_input_delay -max $in_max -clock $name {*}$ref $inputs
+  set_input_delay -min $in_min -clock $name {*}$ref $inputs
+  set_output_delay -max $out_max -clock $name {*}$ref $outputs
+  set_output_delay -min $out_min -clock $name {*}$ref $outputs
   foreach port [concat $inputs $outputs] {
     dict set timed [get_full_name $port] 1
   }
@@ -45,8 +61,9 @@ set both [setting PNR_BOTH_CLOCK_INPUTS]
 if {$both ne {}} {
   set add {}
   foreach name $clocks {
-    set_input_delay -max $in_max -clock $name {*}$add [get_ports $both]
-    set_input_delay -min $in_min -clock $name {*}$add [get_ports $both]
+    set ref [reference_pin $name]
+    set_input_delay -max $in_max -clock $name {*}$ref {*}$add [get_ports $both]
+    set_input_delay -min $in_min -clock $name {*}$ref {*}$add [get_ports $both]
     set add -add_delay
   }
   foreach port [get_ports $both] {
