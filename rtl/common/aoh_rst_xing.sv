@@ -12,28 +12,40 @@ module aoh_rst_xing (
 
   // Handshake phases, with the busy and request bits sent as they are
   typedef enum logic [2:0] {
-    IDLE = 3'b000,
-    OPEN = 3'b100,
-    REQ  = 3'b110,
-    DROP = 3'b101
+    IDLE      = 3'b000,
+    OPEN      = 3'b100,
+    REQ       = 3'b110,
+    DROP      = 3'b101,
+    REQ_AGAIN = 3'b111
   } phase_t;
 
   localparam int BUSY = 1;
   localparam int REQUEST = 0;
+  localparam int ACK = 1;
+  localparam int FRESH = 0;
+  localparam int FILL_W = 3;
 
-  phase_t       phase_a;
-  phase_t       phase_b;
-  logic   [1:0] state_b_seen_a;
-  logic   [1:0] state_a_seen_b;
-  logic         ack_a;
-  logic         ack_b;
-  logic         ack_b_seen_a;
-  logic         ack_a_seen_b;
-  logic         hold_a_n;
-  logic         hold_b_n;
+  phase_t              phase_a;
+  phase_t              phase_b;
+  logic   [       1:0] state_b_seen_a;
+  logic   [       1:0] state_a_seen_b;
+  logic   [FILL_W-1:0] fill_a;
+  logic   [FILL_W-1:0] fill_b;
+  logic                ack_a;
+  logic                ack_b;
+  logic                fresh_a;
+  logic                fresh_b;
+  logic   [       1:0] ack_b_seen_a;
+  logic   [       1:0] ack_a_seen_b;
+  logic                ack_high_a;
+  logic                ack_low_a;
+  logic                ack_high_b;
+  logic                ack_low_b;
+  logic                hold_a_n;
+  logic                hold_b_n;
 
-  // Carry each side's busy and request bits and its acknowledge across. The
-  // two bits change one at a time, so they cross as a gray pair.
+  // Carry each side's busy and request bits across. The two bits change one
+  // at a time, so they cross as a gray pair.
   aoh_sync #(
       .WIDTH(2),
       .RESET_VALUE(2'b10)
@@ -54,38 +66,89 @@ module aoh_rst_xing (
       .q    (state_a_seen_b)
   );
 
+  // Count the edges since the own reset, until the synchronizer above holds
+  // only samples taken after it
+  always_ff @(posedge clk_a) begin
+    if (!rst_a_n) begin
+      fill_a <= '0;
+    end else begin
+      fill_a <= {fill_a[FILL_W-2:0], 1'b1};
+    end
+  end
+
+  always_ff @(posedge clk_b) begin
+    if (!rst_b_n) begin
+      fill_b <= '0;
+    end else begin
+      fill_b <= {fill_b[FILL_W-2:0], 1'b1};
+    end
+  end
+
+  // Echo the other side's request once the own half is held, and mark the
+  // echo fresh one edge after its first sample. A reset clears the mark first
+  // and the echo on the next edge, so the pair changes one bit at a time and
+  // the other side never reads a low echo that no sample gave.
+  always_ff @(posedge clk_a) begin
+    if (!rst_a_n) begin
+      ack_a   <= ack_a && fresh_a;
+      fresh_a <= 1'b0;
+    end else begin
+      if (fill_a[1]) ack_a <= state_b_seen_a[REQUEST] && !xrst_a_n;
+      fresh_a <= fill_a[FILL_W-1];
+    end
+  end
+
+  always_ff @(posedge clk_b) begin
+    if (!rst_b_n) begin
+      ack_b   <= ack_b && fresh_b;
+      fresh_b <= 1'b0;
+    end else begin
+      if (fill_b[1]) ack_b <= state_a_seen_b[REQUEST] && !xrst_b_n;
+      fresh_b <= fill_b[FILL_W-1];
+    end
+  end
+
   aoh_sync #(
-      .WIDTH(1),
-      .RESET_VALUE(1'b1)
+      .WIDTH(2),
+      .RESET_VALUE(2'b00)
   ) u_ack_b_to_a (
       .clk  (clk_a),
       .rst_n(rst_a_n),
-      .d    (ack_b),
+      .d    ({ack_b, fresh_b}),
       .q    (ack_b_seen_a)
   );
 
   aoh_sync #(
-      .WIDTH(1),
-      .RESET_VALUE(1'b1)
+      .WIDTH(2),
+      .RESET_VALUE(2'b00)
   ) u_ack_a_to_b (
       .clk  (clk_b),
       .rst_n(rst_b_n),
-      .d    (ack_a),
+      .d    ({ack_a, fresh_a}),
       .q    (ack_a_seen_b)
   );
 
-  // Run each episode as a four-phase handshake. A reset reopens it, and the
-  // request is raised only once the acknowledge of the one before has been
-  // seen low, so that a late acknowledge is not taken for this episode.
+  assign ack_high_a = ack_b_seen_a[ACK] && ack_b_seen_a[FRESH];
+  assign ack_low_a  = !ack_b_seen_a[ACK] && ack_b_seen_a[FRESH];
+  assign ack_high_b = ack_a_seen_b[ACK] && ack_a_seen_b[FRESH];
+  assign ack_low_b  = !ack_a_seen_b[ACK] && ack_a_seen_b[FRESH];
+
+  // Run each episode as a four-phase handshake on the fresh echo. A request is
+  // raised only once the echo is low and is kept up until the echo is high,
+  // a reset in between included, because a request that was withdrawn early
+  // could still be echoed later and be taken for the next one. A reset while
+  // the request is up opens a new handshake once that echo has come.
   always_ff @(posedge clk_a) begin
     if (!rst_a_n) begin
-      phase_a <= OPEN;
+      if (phase_a == REQ || phase_a == REQ_AGAIN) phase_a <= REQ_AGAIN;
+      else phase_a <= OPEN;
     end else begin
       case (phase_a)
         IDLE: phase_a <= IDLE;
-        OPEN: if (!ack_b_seen_a) phase_a <= REQ;
-        REQ: if (ack_b_seen_a) phase_a <= DROP;
-        DROP: if (!ack_b_seen_a) phase_a <= IDLE;
+        OPEN: if (ack_low_a) phase_a <= REQ;
+        REQ: if (ack_high_a) phase_a <= DROP;
+        DROP: if (ack_low_a) phase_a <= IDLE;
+        REQ_AGAIN: if (ack_high_a) phase_a <= OPEN;
         default: phase_a <= OPEN;
       endcase
     end
@@ -93,32 +156,17 @@ module aoh_rst_xing (
 
   always_ff @(posedge clk_b) begin
     if (!rst_b_n) begin
-      phase_b <= OPEN;
+      if (phase_b == REQ || phase_b == REQ_AGAIN) phase_b <= REQ_AGAIN;
+      else phase_b <= OPEN;
     end else begin
       case (phase_b)
         IDLE: phase_b <= IDLE;
-        OPEN: if (!ack_a_seen_b) phase_b <= REQ;
-        REQ: if (ack_a_seen_b) phase_b <= DROP;
-        DROP: if (!ack_a_seen_b) phase_b <= IDLE;
+        OPEN: if (ack_low_b) phase_b <= REQ;
+        REQ: if (ack_high_b) phase_b <= DROP;
+        DROP: if (ack_low_b) phase_b <= IDLE;
+        REQ_AGAIN: if (ack_high_b) phase_b <= OPEN;
         default: phase_b <= OPEN;
       endcase
-    end
-  end
-
-  // Acknowledge the other side's request once the own half is held
-  always_ff @(posedge clk_a) begin
-    if (!rst_a_n) begin
-      ack_a <= 1'b0;
-    end else begin
-      ack_a <= state_b_seen_a[REQUEST] && !xrst_a_n;
-    end
-  end
-
-  always_ff @(posedge clk_b) begin
-    if (!rst_b_n) begin
-      ack_b <= 1'b0;
-    end else begin
-      ack_b <= state_a_seen_b[REQUEST] && !xrst_b_n;
     end
   end
 
