@@ -24,15 +24,13 @@ module aoh_csr_formal
 );
 
   // Bound the wait after the address handshake, in cycles of the one clock.
-  // The receive half is released at most 9 + 9 cycles after a transmit reset,
-  // and the first transfer comes 2 cycles after it, which leaves 16. The
-  // crossing takes 4 more, beyond its release table, when the reset cuts short
-  // the open handshake of an earlier transmit reset. From the release to the
-  // response it is 13: request sync 2, receive access 2, unit 4, answer 1,
-  // answer sync 2, done 1, response 1. The count starts 1 cycle after the
-  // handshake, so the bound is 16 + 4 + 13 - 1. A receive reset in the wait
-  // ends it no later.
-  localparam int RESP_BOUND = 32;
+  // The receive half is released at most 27 cycles after the last cycle of a
+  // transmit reset (release table, repeated resets), and the first transfer
+  // comes 2 cycles after it, which leaves 25. From the release to the response
+  // it is 13: request sync 2, receive access 2, unit 4, answer 1, answer sync 2,
+  // done 1, response 1. The count starts 1 cycle after the handshake, so the
+  // bound is 25 + 13 - 1. A receive reset in the wait ends it no later.
+  localparam int RESP_BOUND = 37;
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
   localparam logic [3:0] FIRST_RX_REGION = 4'd2;

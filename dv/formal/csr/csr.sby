@@ -3,13 +3,12 @@ bmc
 cover
 
 [options]
-# Reach a whole access of the response bound after resets of both domains
-# that follow the start-up release (its response at step 62)
+# Reach a whole access of the response bound, first seen at step 63
 bmc: mode bmc
 bmc: depth 80
 cover: mode cover
-# Reach the response bound, first seen at step 47
-cover: depth 52
+# Reach the response bound, first seen at step 63
+cover: depth 64
 
 [engines]
 bmc: abc bmc3
