@@ -409,13 +409,24 @@ The half of the reset domain is held from the first edge of its reset. The
 reset also raises a busy flag toward the other domain, which holds its own half
 within 3 cycles of its clock, and a request, which the other domain
 acknowledges once its half is held. The request and its acknowledge follow a
-four-phase handshake, so an acknowledge from an earlier reset is not taken for
-a later one. A half is released only when the handshake of its own domain
-is complete and the other domain is not busy. Both halves have therefore been
-in reset together after the last reset of either domain, and a crossing never
-delivers a word written before a reset once its reading half has been held for
-that reset. Each half is released within the cycles below, counted from the
-last cycle of a reset of one domain.
+four-phase handshake. A half is released only when the handshake of its own
+domain is complete and the other domain is not busy. Both halves have therefore
+been in reset together after the last reset of either domain, and a crossing
+never delivers a word written before a reset once its reading half has been
+held for that reset.
+
+A reset of one domain, even of one cycle, must be seen by both sides before
+either releases, and no request may take the acknowledge of an earlier request.
+A reset that comes while the request of an earlier reset is still up keeps that
+request up until it is acknowledged and then starts a new handshake, because a
+request withdrawn early could still be acknowledged later. Each side also marks
+its acknowledge as valid only once it has sampled the request since its own
+latest reset, so a reset of the acknowledging side cannot end a handshake early.
+
+Each half is released within the cycles below, counted from the last reset
+cycle. A lone reset is a reset of one domain that starts while both halves run
+and meets no reset of the other domain. A repeated reset is any other case,
+such as a second reset that comes while the handshake of the first is open.
 
 .. list-table:: Release after a reset
    :header-rows: 1
@@ -424,12 +435,25 @@ last cycle of a reset of one domain.
    * - Reset
      - ``rx_xrst_n`` high after at most
      - ``tx_xrst_n`` high after at most
-   * - ``rx_rst_n``
+   * - Lone ``rx_rst_n``
      - 10 ``rx_clk`` + 6 ``tx_clk`` cycles
      - 9 ``rx_clk`` + 9 ``tx_clk`` cycles
-   * - ``tx_rst_n``
+   * - Lone ``tx_rst_n``
      - 9 ``rx_clk`` + 9 ``tx_clk`` cycles
      - 6 ``rx_clk`` + 10 ``tx_clk`` cycles
+   * - Repeated, ``rx_rst_n`` last
+     - 28 cycles
+     - 27 cycles
+   * - Repeated, ``tx_rst_n`` last
+     - 27 cycles
+     - 28 cycles
+   * - Repeated, both last
+     - 28 cycles
+     - 28 cycles
+
+The repeated figures are given for both domains on one clock, and hold at
+power-up as well. ``make formal`` proves every figure of the table on one clock
+(``rst_xing`` set, ``time`` task), where the lone figures are 16 and 18 cycles.
 
 A reset of the other domain that starts in the last 2 to 3 cycles before a half
 is released is not seen in time. That half then finds the other half already in

@@ -299,39 +299,43 @@ Weaknesses
        runs without the checkers of the replaced unit. The whole block's
        netlist is not simulated.
    * - Release after a repeated reset of one domain
-     - The release table under "Resets" does not hold for a reset that comes
-       while the handshake of an earlier reset of the same domain is open.
-       In the ``bmc`` task of the ``csr`` set, with one clock, a one-cycle
-       transmit reset 7 cycles after an earlier one (and a receive reset
-       between them) has the transmit and receive halves released 20 and 22
-       cycles after its last cycle, against 16 and 18 in the table. The
-       ``csr`` bound takes these 4 cycles. A simulation by hand of
-       ``aoh_rst_xing`` alone on one clock gives the table's 16 and 18 for a
-       lone one-cycle reset of either domain, up to 19 and 21 for a second
-       one 6 to 11 cycles after the first, and 7 and 9 for a second one 4 or 5
-       cycles after the first. In that last case the new request takes the
-       acknowledge of the earlier request, which "Resets" rules out, although
-       both halves are still in reset together after the last reset. The
-       crossing or the table must be changed, and neither was.
+     - A reset that comes while the request of an earlier reset is still up
+       waits for that handshake to close, so the release table under "Resets"
+       gives 27 and 28 cycles after a repeated reset, against 16 and 18 after
+       a lone one. ``make formal`` proves the table with both domains on one
+       clock only (``rst_xing`` set, ``time`` task). On two clocks the figures
+       are checked only by ``aoh_rst_xing_chk`` in simulation, counted in
+       edges of each clock, and the checker holds 28 for both halves after a
+       repeated reset.
    * - Bounded proofs of the register bridge and of the FIFO under resets
-     - ``make formal`` proves the ``csr`` set to 80 cycles and the ``reset``
-       task of the ``afifo`` set to 40 steps, not in full. The PDR engine had
-       not finished the ``csr`` set after about 3 minutes, nor the ``reset``
-       task in 3 minutes. k-induction did not close the two-clock sets either,
-       because its traces start from free values of the inputs sampled at the
-       clock edges. The bridge proof runs both domains from one clock, so it
-       takes the clocks in phase only, and within its depth it reaches no late
-       answer whose tag differs from the open request. A late unit answer that
-       the receive side drops after a crossing reset is reached.
+     - ``make formal`` proves the ``csr`` set to 80 cycles and the FIFO under
+       resets to 40 steps on two clocks (``reset``) and to 60 cycles on one
+       clock (``reset_one``), not in full. The PDR engine had not finished the
+       ``csr`` set after about 3 minutes, nor the ``reset`` task in 3 minutes
+       or the ``reset_one`` task in 90 seconds. k-induction did not close the
+       two-clock sets either, because its traces start from free values of the
+       inputs sampled at the clock edges. Since a new request of the reset
+       crossing waits for the earlier handshake, the 40 steps of ``reset``
+       reach no read after a reset that follows the start-up reset, and only
+       ``reset_one`` reaches such reads. The bridge proof runs both domains from
+       one clock, so it takes the clocks in phase only, and within its depth it
+       reaches no late answer whose tag differs from the open request. A late
+       unit answer that the receive side drops after a crossing reset is
+       reached.
    * - Reset crossing at unequal clock rates
-     - The full proofs of the ``rst_xing`` set take at most three edges of one
-       clock between two edges of the other, and bmc runs of 44 steps with up
-       to six found no failure. Without a bound, a run of the FIFO reset
-       harness failed at step 34, where four edges of the read clock fell
-       between two edges of the write clock. A reset of the read domain
-       withdrew its request before the acknowledge arrived, and a late
-       acknowledge of that request was taken for the next one. The specified
-       311.04 MHz clocks give at most two edges.
+     - ``make formal`` proves the release and request checks of the
+       ``rst_xing`` set with both domains on one clock, because on two clocks
+       they do not fit the budget of ``make formal``. With at most three edges
+       of one clock between two edges of the other, a run by hand of the
+       release checks alone passed in 224.6 CPU seconds, with each reset held
+       only for the first three edges of its own clock, and a run of the
+       release and request checks together was stopped unfinished after about
+       5 minutes. In ``make formal`` only the 3-edge bound is proved on two
+       clocks, and the release and request checks are bounded there to 40
+       steps (``bmc`` task). The FIFO reset task passes its 40 steps
+       with up to four and six edges as well (runs by hand), but those steps
+       reach no read after a later reset. The specified 311.04 MHz clocks give
+       at most two edges.
    * - Consequent-action entries marked "?" in the behavior table
      - The SONET actions for UNEQ-P and TIM-P (ERDI connectivity and no AIS by
        default), PLM-P giving AIS on both standards, and VC-AIS as a server

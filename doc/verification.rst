@@ -635,25 +635,36 @@ target.
 
 Each set has a harness module ``aoh_<unit>_formal`` next to its ``.sby`` file.
 It instantiates the RTL, drives the inputs freely and holds the resets for the
-first three edges of each clock, because every flop starts at random. The front
-end takes immediate assertions and a clocked ``assert property`` of one
-expression, but no implication or sequence, so each property is built from
-harness logic and asserted as one expression. The same properties are written
+first three edges of each clock, because every flop starts at random. The reset
+crossing set holds both resets until each clock has had three edges, as at
+power-up, because a flop whose clock has not yet run still holds its random
+value. The front end takes immediate assertions and a clocked
+``assert property`` of one expression, but no implication or sequence, so each
+property is built from harness logic and asserted as one expression. The same properties are written
 as concurrent assertions in the bound checkers, which run in every unit test
 and top-level run. The cover task of each set reaches the trigger of every
 property, which shows that no proof holds only because its trigger cannot
 happen.
 
-The FIFO and reset crossing sets run with ``multiclock on``, in which each
-clock is a free input and the proof takes every order of edges. The ``prove``
-task of the FIFO set takes any ratio of the clocks. The reset crossing set and
-the ``reset`` task of the FIFO set use ``dv/formal/lib/aoh_clock_ratio.sv``
-with ``RATIO`` = 3, which allows at most three edges of one clock between two
-edges of the other. The two 311.04 MHz clocks give at most two at every phase. The register bridge set drives both domains from one clock
-instead, because the two-clock model of ``aoh_csr`` reached only 45 steps in
-four minutes, short of a bridge access after a reset. That proof covers the
-two clocks in phase, and the timing of the synchronizers at other phases is
-left to simulation.
+The FIFO set and the ``bound`` and ``bmc`` tasks of the reset crossing set run with
+``multiclock on``, in which each clock is a free input and the proof takes
+every order of edges. The ``prove`` task of the FIFO set takes any ratio of the
+clocks. These two tasks and the ``reset`` task of the FIFO set use
+``dv/formal/lib/aoh_clock_ratio.sv`` with ``RATIO`` = 3, which allows at most
+three edges of one clock between two edges of the other. The two 311.04 MHz
+clocks give at most two at every phase.
+
+The ``bmc`` task of the reset crossing set runs on two clocks as well. The
+other tasks of the reset crossing set, the cover of the FIFO under resets
+and the register bridge set run both domains from one clock (``multiclock off``
+in the ``.sby`` file, or one clock net in the harness). On two clocks the PDR
+engine needs about 225 CPU seconds for the release checks of the crossing
+alone, which does not fit the budget of ``make formal``, and the two-clock model
+of ``aoh_csr`` reached only 45 steps in four minutes, short of a bridge access
+after a reset. These proofs cover the two clocks in phase, and the timing of the
+synchronizers at other phases is left to the ``bound`` task and to simulation.
+A trace on one clock is also a trace of the two-clock model, so the covers on
+one clock show that the two-clock triggers can happen as well, in fewer steps.
 
 Note that the front end ignores the ``anyconst`` attribute and drives the
 variable with x, which the optimizer then folds to a constant. A harness that
@@ -680,7 +691,7 @@ value.
      - full
      - abc pdr
      - PASS
-     - 31.4 s, one task for the three rows
+     - 17.5 s, one task for the three rows
    * - ``afifo``
      - Every read returns the word written with the same index, for an
        arbitrary index and word, so no word is lost, duplicated or reordered.
@@ -706,31 +717,63 @@ value.
        after that reset.
      - ``aoh_afifo_chk``
      - bmc
-     - 40 steps
+     - 40 steps (two clocks), 60 cycles (one clock)
      - abc bmc3
      - PASS
-     - 17.7 s
+     - 2.0 s and 6.6 s
    * - ``rst_xing``
      - A half starts to run only when the other half has been at rest (held,
        or still in the state its last reset gave it) since the start of the
        latest reset episode of either domain, a one-cycle reset included, and
-       each half is held from the first edge of its own reset.
+       each half is held from the first edge of its own reset. One clock.
      - ``aoh_rst_xing_chk``
      - prove
      - full
      - abc pdr
      - PASS
-     - 58.0 s
+     - 0.8 s, one task for the two rows
+   * - ``rst_xing``
+     - A request is withdrawn only after the other side has sampled it while
+       its half was held, so no request takes the acknowledge of an earlier
+       one. One clock.
+     - ``aoh_rst_xing_chk``
+     - prove
+     - full
+     - abc pdr
+     - PASS
+     -
+   * - ``rst_xing``
+     - The two rows above on two clocks, with ``RATIO`` = 3. The 40 steps
+       reach a request kept up through a reset of its side and withdrawn
+       after its acknowledge (step 34 of a two-clock cover run by hand).
+     - ``aoh_rst_xing_chk``
+     - bmc
+     - 40 steps
+     - abc bmc3
+     - PASS
+     - 46.8 s
    * - ``rst_xing``
      - A running half enters reset within 2 (half a, receive) or 3 (half b,
        transmit) edges of its own clock after a reset episode of the other
-       domain starts. The checker holds 3 for both halves.
+       domain starts. The checker holds 3 for both halves. Two clocks.
      - ``aoh_rst_xing_chk``
      - prove
      - full
      - abc pdr
      - PASS
-     - 20.6 s
+     - 10.0 s
+   * - ``rst_xing``
+     - Each half is released within the cycles of the release table under
+       "Resets": 16 and 18 cycles after a lone reset, and 28 (the half of the
+       domain reset last) and 27 (the other half) after any other reset,
+       power-up included. The checker holds 28 for both halves after a
+       repeated reset, counted in edges of each clock. One clock.
+     - ``aoh_rst_xing_chk``
+     - prove
+     - full
+     - abc pdr
+     - PASS
+     - 4.1 s
    * - ``csr``
      - Every access gets exactly one response, of its own kind, and no access
        is accepted while one is open.
@@ -739,9 +782,9 @@ value.
      - 80 cycles
      - abc bmc3
      - PASS
-     - 54.3 s, one task for the four rows
+     - 21.9 s, one task for the four rows
    * - ``csr``
-     - The response comes within 32 cycles of the address handshake, with units
+     - The response comes within 37 cycles of the address handshake, with units
        that answer within 4 cycles, the wait for the crossing after a transmit
        reset included. The checker holds the access time-out instead (260
        cycles).
@@ -776,7 +819,7 @@ value.
      - full
      - abc pdr
      - PASS
-     - 13.1 s, one task for the two rows
+     - 52.7 s, one task for the two rows
    * - ``ptr_fsm``
      - An NDF enable in the frame after an accepted justification is accepted
        at once, against the spacing of 3 frames.
@@ -793,34 +836,44 @@ value.
      - 50 steps
      - smtbmc yices
      - PASS
-     - 1.3 s
+     - 0.7 s
    * - ``afifo``
      - Cover of reads after resets of each domain and of a full FIFO after two
-       receive resets, through the reset crossing
+       receive resets, through the reset crossing, on one clock
      -
      - cover
-     - 60 steps
+     - 32 cycles
      - smtbmc yices
      - PASS
-     - 8.2 s
+     - 1.2 s
    * - ``rst_xing``
-     - Cover of every trigger above, and of both halves released after three
-       episodes of domain a
+     - Cover of every trigger of the first three rows, of a request kept up
+       through a reset of its side, and of both halves released after three
+       episodes of domain a, on one clock
      -
      - cover
-     - 60 steps
+     - 40 cycles
      - smtbmc yices
      - PASS
-     - 14.7 s
+     - 1.4 s
+   * - ``rst_xing``
+     - Cover of each release time of the table one cycle before its bound,
+       on one clock
+     -
+     - cover
+     - 50 cycles
+     - smtbmc yices
+     - PASS
+     - 2.0 s
    * - ``csr``
      - Cover of every trigger above, a good read after a dropped late answer
        and a wait of exactly the response bound included
      -
      - cover
-     - 52 cycles
+     - 64 cycles
      - smtbmc yices
      - PASS
-     - 22.1 s
+     - 20.5 s
    * - ``ptr_fsm``
      - Cover of every trigger above, from NORM and with each vote rule
      -
@@ -828,21 +881,24 @@ value.
      - 30 frames
      - smtbmc yices
      - PASS
-     - 1.1 s
+     - 0.6 s
 
-The last ``make formal`` passed all 16 of its tasks in 330.4 CPU seconds, the
-``es`` and ``xc`` sets below included. The CPU times of the ``csr`` rows come
-from that run and those of the other rows from the runs before it. A step of a
-two-clock set is one change of the clock inputs, so a rising edge takes at
-least two steps.
+The last ``make formal`` passed all 20 of its tasks in 238.0 CPU seconds,
+the ``es`` and ``xc`` sets below included, and the CPU times of the table come
+from that run. A step of a two-clock set is one change of the clock inputs, so
+a rising edge takes at least two steps. A step of a one-clock task is one
+cycle.
 
 Each set was run by hand once against a copy of its RTL with one planted
 fault, and each failed as it should. The FIFO's full flag compared one pointer
 bit too few, the crossing released half a without waiting for the busy flag of
 domain b (step 31 of a 50-step bmc run of the ``bound`` harness) and, in
-another copy, without its own handshake (step 38 of the ``prove`` harness), the bridge answered OKAY to a receive region while the receive domain
-was in reset, and the pointer machine took an NDF only outside the spacing.
-``make formal`` does not run these copies.
+another copy, without its own handshake (step 38 of the ``prove`` harness),
+the bridge answered OKAY to a receive region while the receive domain was in
+reset, and the pointer machine took an NDF only outside the spacing. The
+crossing as it was before a reset kept its request up fails the ``prove`` task
+of ``rst_xing`` at step 7, where a reset withdraws a request that the other
+side has not sampled. ``make formal`` does not run these copies.
 
 The sets are small instances of the units and keep to what each property
 needs:
@@ -859,22 +915,33 @@ needs:
   domains at its last edge at rest, the writer writes its epoch as the data,
   and each read must return the reader's epoch. Reads between the start of a
   newer episode and the reader's next rest are left out, because a running
-  half keeps going for up to 3 cycles. The check is bounded to 40 steps,
-  which reach a read after a reset of each domain (cover at step 36). The PDR
-  engine had not closed it in 3 minutes. A copy of the crossing that releases a
-  half while the other half's crossing reset is low but its pointers are not
-  yet reset fails the task at step 21, with a read of a word written before a
-  receive reset.
+  half keeps going for up to 3 cycles. The check is bounded to 40 steps on
+  two clocks and to 60 cycles on one clock (``reset_one``). The 40 steps reach
+  no read after a reset that follows the start-up reset, because the two-clock
+  covers of such reads were not reached by step 47. The 60 cycles reach a read
+  after a reset of each domain (covers at cycles 28 and 29). The PDR engine had
+  not closed the two-clock task in 3 minutes, nor the one-clock task in 90
+  seconds. A copy of the crossing that releases a half while the other half's
+  crossing reset is low but its pointers are not yet reset fails the task at
+  step 21, with a read of a word written before a receive reset.
 * ``rst_xing`` launches each raw reset from a flop of its clock, counts a reset
   episode from the first edge of a raw reset however long the reset lasts, and
   notes the other domain's episode count at every edge at which a half is at
-  rest. A release is checked against that note. The release checks and the
-  3-edge bound are proved in tasks of their own, because the PDR engine closes
-  them apart faster than together. A copy of the crossing in which each side
-  echoes the other's busy flag, without a four-phase handshake, releases a half
-  without a common reset at step 26 with ``RATIO`` = 3. bmc runs of 44 steps
-  with ``RATIO`` = 4 and 6 found no failure. These runs are not part of
-  ``make formal``.
+  rest. A release is checked against that note. The harness numbers the
+  requests of each side and passes the number through plain flops beside the
+  unit's synchronizer, so that the other side's view of a request carries its
+  number. A request may fall only when the other side has sampled that number
+  while its half was held. The release times count the cycles since the last
+  reset cycle and mark a lone reset when both halves ran at its first edge and
+  the other domain stays out of reset. The ``prove``, ``time`` and cover tasks
+  run on one clock and close in seconds. On two clocks with ``RATIO`` = 3, a
+  run by hand of the release checks alone passed in 224.6 CPU seconds, and a
+  run of the release and request checks together was stopped unfinished after
+  about 5 minutes, so ``make formal`` checks them on two clocks with the
+  ``bmc`` task to 40 steps. The 3-edge bound is proved on two clocks. A copy
+  of the crossing in which each side echoes the other's busy flag, without a
+  four-phase handshake, releases a half without a common reset at step 26
+  with ``RATIO`` = 3. These runs are not part of ``make formal``.
 * ``csr`` takes ``aoh_csr`` with ``aoh_csr_rx`` and the real reset crossing,
   and replaces ``aoh_csr_cfg`` with a stub that reads 0, because the
   configuration copies take no part in the handshake. Each region has a unit
@@ -883,14 +950,13 @@ needs:
   two offset bits, and write data three bits. Every flop of this set starts at
   0 instead of at random, so that the data bits that never change fold away.
   The checker compares a good read with the last answer of the receive side
-  for the request's tag instead. The response bound of 32 cycles is the
+  for the request's tag instead. The response bound of 37 cycles is the
   longest wait for the receive half after a transmit reset followed by a
-  bridge access, and the harness gives its terms. It takes 4 cycles that the
-  release table under "Resets" does not give (known issues). Run by hand
-  against a bound of 31, the ``bmc`` task fails at step 48. The cover reaches
-  the bound at step 47, and a cover run by hand reached it after resets that
-  follow the start-up release, with the response at step 62, which the bmc
-  depth of 80 includes.
+  bridge access, taken from the release table under "Resets" for a repeated
+  reset, and the harness gives its terms. The cover reaches the bound at step
+  63, after a second transmit reset that comes while the handshake of the
+  first is open, so a bound one lower fails, and the bmc depth of 80 includes
+  the response of that access.
 * ``ptr_fsm`` runs one head from its restart state, one frame a cycle. The
   harness classifies a free 16-bit H1H2 word by the rules of the pointer
   interpreter's specification, and the vote rule is chosen once. A

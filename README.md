@@ -153,7 +153,7 @@ are pessimistic and speeds are given per CPU second.
 | Synthesis of the whole block | Synthesized as one design: 1,637,498 cells, 410,288 flops, 1,165 macros (8.95 Mbit), 552,020 µm², in 14.4 minutes on two threads. The layout estimate meets the clock with 0 ps to spare (one figure for the design, on `tx_clk`), and the slack before repair is −10,763 ps on `rx_clk` (`aoh_hopoh`) and −5,337 ps on `tx_clk` (`aoh_es`). The sum of the units is 1,645,108 cells, 410,965 flops, 1,165 macros and 553,370 µm², with +20 ps (`rx_clk`) and +4 ps (`tx_clk`) by the layout estimate. The synthesis before the per-slot RAM move gave 2,550,489 cells and 701,702 flops as the sum of the units | `make synth-block` |
 | Synthesis of `aoh_lo` | 67,481 cells, 10,399 flops, 520 macros (4.26 Mbit), 150,609 µm². Worst setup slack by the layout estimate +46 ps. Before repair −5,289 ps on `rx_clk` and −644 ps on `tx_clk` | `make synth` |
 | Per-slot state in RAM | `aoh_hoptr` 354,188 → 64,862 cells, 100,353 → 14,826 flops, 0 → 32 macros, 50,930 → 15,755 µm², +19 → +36 ps by the layout estimate. `aoh_hopoh` 449,257 → 115,002 cells, 135,203 → 27,278 flops, 102 → 150 macros, 93,565 → 54,038 µm², +39 → +22 ps. `aoh_bermon` 434,612 → 141,858 cells, 121,275 → 23,973 flops, 76 → 108 macros, 81,149 → 43,392 µm², +16 → +20 ps. Each run synthesized the one unit before and after its move; the unit tests of the three units pass in the default and the macro build | `make synth UNITS=UNIT`, `make test-units-macros` |
-| Formal proofs | `afifo` (lost, duplicated or reordered words, overrun, leaving bound) in full and under resets of either side through the reset crossing (no word of an earlier reset read) to 40 steps, `ptr_fsm` (LOP from alternating AIS and normal pointers, NDF after a justification) and `rst_xing` (other half at rest since the last reset before either half is released, 2- and 3-edge bounds, up to three edges of one clock between edges of the other) in full, `csr` (one response per access within 32 cycles, SLVERR in receive reset, no late answer taken) to 80 cycles on one clock, every cover reached: 16 passed, 0 failed in 330.4 CPU s with the `es` and `xc` sets | `make formal` |
+| Formal proofs | `afifo` (lost, duplicated or reordered words, overrun, leaving bound) in full and under resets of either side through the reset crossing (no word of an earlier reset read) to 40 steps on two clocks and 60 cycles on one clock, `ptr_fsm` (LOP from alternating AIS and normal pointers, NDF after a justification) in full, `rst_xing` (other half at rest since the last reset before either half is released, no request taking an earlier acknowledge, release within 16 and 18 cycles of a lone reset and 27 and 28 of a repeated one) in full on one clock, the release and request checks to 40 steps on two clocks and the 2- and 3-edge bounds in full on two clocks, with up to three edges of one clock between edges of the other, `csr` (one response per access within 37 cycles, SLVERR in receive reset, no late answer taken) to 80 cycles on one clock, every cover reached: 20 passed, 0 failed in 238.0 CPU s with the `es` and `xc` sets | `make formal` |
 | Mutants | 30 rows in `dv/mutants/mutants.tsv`. The per-slot RAM move removed the lines of rows 6, 8, 10, 12 and 26, and rows 32 to 36 were drawn in their place with the table's draw. Each row is killed by the unit test its row names, or is row 22, proved equivalent by its eqy proof, or row 3, waived with its reason. Row 36 survived every hoptr test and is killed by the new test `hoptr/h1_in_sweep/1` | `make mutants`, `make test` in `bash .ci/run` |
 | Unit test, proof and mutant CPU time | 1,040 CPU s for the 165 unit tests of `make test` (223 s of them for the 16 `esgen` tests and 139 s for the 9 `lo` tests), 376 CPU s for `make formal` and 257 CPU s for the 30 mutants in the last CI run. Each mutant runs the one test its row names and elaborates the design in slang before it | `bash .ci/run` |
 | Harness speed | The 256-frame runs of the last CI ran at 7,930 and 8,090 receive cycles per CPU second and the 96-frame run at 7,710, with eight jobs beside each other and a coverage run on the same machine, against 7,990 and 7,630 before the per-slot RAM move | `bash .ci/run` |
