@@ -211,7 +211,7 @@ void load_scenario(const std::string& path, RunConfig& config) {
                                   "ais_l", "rdi_l",  "k1",  "k2",       "s1",       "m1",    "m0",   "oof",
                                   "b1",   "b2",      "los", "slip",     "ber",      "rx_reset", "tx_reset",
                                   "write", "read",   "pm",  "xc_swap",  "check",    "xc",    "bermon", "txoh",
-                                  "ais_sweep", "vt", "h4",  "poh",      "pje",     "port_read"};
+                                  "ais_sweep", "vt", "h4",  "poh",      "pje",     "port_read", "sncp_snapshot"};
     bool found = false;
     for (const char* name : known) found = found || event.action == name;
     if (!found) throw std::runtime_error(path + ":" + std::to_string(line) + ": unknown action '" + event.action + "'");

@@ -269,11 +269,13 @@ Model::Model(const aoh::RunConfig& config) : config_(config) {
   for (auto& line : counters_) line.assign(aoh::kSlots + aoh::kPorts, CounterLine{});
   rx_slot_flags_.assign(aoh::kSlots, kSlotLop);
   sncp_ = std::make_unique<SncpModel>(config);
+  sncp_->may_send_ones = [this](int input) { return may_send_ones(input); };
   pm_ = std::make_unique<PmModel>(config);
   rx_slot_quiet_frames_.assign(aoh::kSlots, 0);
 
-  // Offsets that an AIS sweep must reach
+  // Offsets that an AIS sweep must reach, and the snapshot that SNCP declarations must straddle
   for (const auto& event : config.events) {
+    if (event.action == "sncp_snapshot") sncp_->expect_snapshot_bracket(std::stoi(event.args.at(0)));
     if (event.action != "ais_sweep") continue;
     sweep_first_ = std::stoi(event.args.at(0));
     sweep_last_ = std::stoi(event.args.at(1));
@@ -769,6 +771,20 @@ bool Model::ais_excused(int tx_port, int tx_slot) const {
   if (rx_reset_end_ && now - rx_time(rx_reset_end_) < window) return true;
   if (tx_reset_end_ && now - tx_time(tx_reset_end_) < window) return true;
   return (rx_slot_flags_[slot] & kDefectFlags) != 0;
+}
+
+// An input may be sending all ones around any AIS action, all-ones payload and resets
+bool Model::may_send_ones(int input) const {
+  const int port = port_of(input);
+  if (port >= config_.ports()) return true;
+  const double now = tx_time(tx_cycle_);
+  const double window = 3 * kFrameNs;
+  if (rx_in_reset_ || rx_expect_frames_[input] > 0 || rx_port_failed_[port]) return true;
+  if (rx_ports_[port]->ones_now(input)) return true;
+  if (now - rx_expect_seen_ns_[input] < window || now - rx_ones_seen_ns_[input] < window) return true;
+  if (rx_reset_end_ && now - rx_time(rx_reset_end_) < window) return true;
+  if (tx_reset_end_ && now - tx_time(tx_reset_end_) < window) return true;
+  return (rx_slot_flags_[input] & kDefectFlags) != 0;
 }
 
 bool Model::transmit_running(int port) const {
@@ -1322,6 +1338,7 @@ void Model::finish() {
   finished_ = true;
   pm_->finish();
   sncp_->judge_state_reads(rx_time(rx_cycle_));
+  sncp_->check_snapshot_bracket();
   check_actions(tx_time(tx_cycle_));
 
   // Through paths keep their B3, so the transmit side sees the receive B3 errors again

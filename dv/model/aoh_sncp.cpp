@@ -3,6 +3,7 @@
 #include "aoh_sncp.h"
 
 #include <algorithm>
+#include <cmath>
 #include <cstdio>
 #include <sstream>
 
@@ -376,11 +377,15 @@ void SncpModel::head_pointer(int slot, int column, uint8_t value, uint64_t tx_cy
   const Entry& entry = bank_[active_][slot];
 
   // Keep the candidates that agree with the NDF seen on the line. An all-ones H1
-  // passes the AIS of whichever source is taken, so it tells none of them apart.
+  // passes the AIS of the source taken, so it rules out only the candidates whose
+  // source cannot be sending all ones. When it rules out all of them, keep them all.
+  const bool through = slot_mode_[slot] == AOH_TXOH_MODE_THROUGH && may_send_ones;
   std::vector<Selector> kept;
   for (const Selector& state : pending.candidates) {
-    if (value == 0xff || (output_source(state, entry) != pending.before) == ndf) kept.push_back(state);
+    const int source = output_source(state, entry);
+    if (value == 0xff ? !through || may_send_ones(source) : (source != pending.before) == ndf) kept.push_back(state);
   }
+  if (kept.empty() && value == 0xff) kept = pending.candidates;
   pending_[slot] = Pending{};
   if (kept.empty()) {
     std::ostringstream text;
@@ -421,9 +426,13 @@ void SncpModel::head_pointer(int slot, int column, uint8_t value, uint64_t tx_cy
   const uint64_t fs_cycle = frame_cycle_[port] > kLineAfterFs ? frame_cycle_[port] - kLineAfterFs : 0;
   const double fs_ns = tx_ns(fs_cycle);
   const Change* trigger = nullptr;
+  int trigger_input = 0;
   for (int input : {entry.working, entry.protect}) {
     for (const Change& change : changes_[input]) {
-      if (change.earliest_ns < fs_ns && (!trigger || change.earliest_ns > trigger->earliest_ns)) trigger = &change;
+      if (change.earliest_ns < fs_ns && (!trigger || change.earliest_ns > trigger->earliest_ns)) {
+        trigger = &change;
+        trigger_input = input;
+      }
     }
   }
   std::ostringstream text;
@@ -436,10 +445,16 @@ void SncpModel::head_pointer(int slot, int column, uint8_t value, uint64_t tx_cy
     const double longest = fs_ns - trigger->earliest_ns;
     text << ", " << std::fixed;
     text.precision(3);
-    text << shortest / kFrameNs << " to " << longest / kFrameNs << " frames after " << name_of(trigger->before) << " to "
+    text << shortest / kFrameNs << " to " << longest / kFrameNs << " frames (" << std::llround(shortest / kPeriodNs) << " to "
+         << std::llround(longest / kPeriodNs) << " cycles) after " << name_of(trigger->before) << " to "
          << name_of(trigger->after) << " (bound " << bound_ns / kFrameNs << " frames)";
     worst_switch_ns_ = std::max(worst_switch_ns_, shortest - waited * kFrameNs);
     if (shortest > bound_ns) fail(text.str() + ": later than the bound");
+
+    // Sort the switch by whether its declaration made the first snapshot after it
+    const double lead_ns = longest - waited * kFrameNs;
+    if (lead_ns > kFrameNs) missed_.push_back({trigger_input / 16, lead_ns - kFrameNs});
+    else made_.push_back({trigger_input / 16, lead_ns});
   }
   log_.push_back(text.str());
 }
@@ -653,6 +668,37 @@ void SncpModel::add_frame(int port, uint64_t tx_cycle) {
       fail(text.str());
     }
   }
+}
+
+void SncpModel::check_snapshot_bracket() {
+  if (bracket_cycles_ < 0) return;
+
+  // Latest miss and earliest make of each round
+  std::vector<double> missed(aoh::kRounds, -1.0);
+  std::vector<double> made(aoh::kRounds, -1.0);
+  for (const auto& [round, lead_ns] : missed_) missed[round] = std::max(missed[round], lead_ns);
+  for (const auto& [round, lead_ns] : made_) {
+    if (made[round] < 0.0 || lead_ns < made[round]) made[round] = lead_ns;
+  }
+  int best = -1;
+  for (int round = 0; round < aoh::kRounds; round++) {
+    if (missed[round] < 0.0 || made[round] < 0.0) continue;
+    if (best < 0 || made[round] - missed[round] < made[best] - missed[best]) best = round;
+  }
+
+  std::ostringstream text;
+  text << "snapshot bracket: " << missed_.size() << " switches missed the first snapshot after the declaration, "
+       << made_.size() << " made it";
+  if (best < 0) {
+    fail(text.str() + ", and no input round has both");
+    return;
+  }
+  const long long gap = std::llround((made[best] - missed[best]) / kPeriodNs);
+  text << ". Round " << best << " missed it from " << std::llround(missed[best] / kPeriodNs)
+       << " cycles before out.tt.fs and made it from " << std::llround(made[best] / kPeriodNs) << ", a gap of " << gap
+       << " cycles";
+  log_.push_back(text.str());
+  if (gap > bracket_cycles_) fail(text.str() + ", wider than " + std::to_string(bracket_cycles_));
 }
 
 void SncpModel::report(std::ostream& out) const {

@@ -2,6 +2,7 @@
 #pragma once
 
 #include <cstdint>
+#include <functional>
 #include <ostream>
 #include <string>
 #include <vector>
@@ -49,6 +50,14 @@ class SncpModel {
 
   void report(std::ostream& out) const;
   uint64_t failures() const { return failures_; }
+
+  // Fail unless the declarations of some input round fall on both sides of a snapshot
+  // within this many cycles
+  void expect_snapshot_bracket(int cycles) { bracket_cycles_ = cycles; }
+  void check_snapshot_bracket();
+
+  // Whether an input slot may be sending all ones on the line now
+  std::function<bool(int input)> may_send_ones;
 
  private:
   struct Entry {
@@ -173,6 +182,12 @@ class SncpModel {
   uint64_t swap_and_switch_ = 0;
   double worst_switch_ns_ = 0.0;
   std::vector<std::string> log_;
+
+  // Round of the declaring input and the distance of its span start from the first
+  // out.tt.fs after it, for switches that missed that snapshot and those that made it
+  int bracket_cycles_ = -1;
+  std::vector<std::pair<int, double>> missed_;
+  std::vector<std::pair<int, double>> made_;
 
   // Add requests per slot in the current transmit frame
   std::vector<uint32_t> slot_mode_;
