@@ -366,8 +366,13 @@ Weaknesses
        sweep. At the top level the model measures every selector switch from
        the declaration span to the line frame. In ``sncp_sf`` (seed 41) the
        switches of heads 0 (AIS-P) and 256 (LOP-P) took 0.120 to 0.126 frame
-       (bound 1.007). The worst case, a declaration just after a snapshot, was
-       not produced at the top level.
+       (bound 1.007). ``sncp_snapshot`` (seed 44) places AIS-P declarations on
+       both sides of one snapshot on every port, and the 96 that missed it
+       switched at most 1.0066 frames after the input's H2 (Verification,
+       "SNCP switch time"). The harness cannot see the staging set, so a
+       declaration's distance from the snapshot is known only from its
+       neighbours. In that run the last round of each port that missed it and
+       the next round, which made it, have their H2 one cycle apart.
    * - Conditions of the SNCP selector
      - SF is taken from the server defects (AIS-P, LOP-P, AIS-C, LOP-C,
        VC-AIS, and the port's LOS, LOF, AIS-L and TIM-S where it fails the

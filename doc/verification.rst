@@ -96,9 +96,9 @@ suite. A run taken out of CI moves to a regress list.
      - ``reset_rx`` and ``reset_tx``
      -
    * - Other scenarios
-     - ``sncp_sf``, ``sncp_sd_hold``, ``sncp_group``, ``lo_vt15`` and
-       ``lo_tu12`` with ``--lo-alarm`` (seeds 63 and 64), and of the per-slot
-       table runs below the M1 run without errors
+     - ``sncp_sf``, ``sncp_sd_hold``, ``sncp_group``, ``sncp_snapshot``,
+       ``lo_vt15`` and ``lo_tu12`` with ``--lo-alarm`` (seeds 63 and 64), and
+       of the per-slot table runs below the M1 run without errors
      - ``ais_timing_sweep``, ``directed_ptr``, ``rx_dec_h3``, ``lo_vt15`` and
        ``lo_tu12`` without ``--lo-alarm`` (seeds 61 and 62), ``path_defects``
        (36 frames, seed 51, and 103 frames, seed 52), the other per-slot
@@ -241,6 +241,46 @@ margin), and at the second H1 otherwise, and the first all-ones byte within
 the AIS bound of the behavior table. An output head that the map or the
 selector has moved to another input is not expected to send the AIS of the
 declared input.
+
+SNCP switch time
+----------------
+
+The model measures every selector switch from the span in which the block may
+have declared the condition to the ``out.tt.fs`` of the first output frame
+from the new source, and fails a switch that comes later than one frame plus
+the selector latency (228 cycles) plus 48 cycles, with ``HOLD_OFF`` or ``WTR``
+frames added. For AIS-P and LOP-P the span starts at the input's H2 byte and is
+200 cycles long. Because the line shows only the H1 of the output, a frame in
+which a switch may or may not have been made keeps both selector states until
+an H1 tells them apart. An H1 with NDF tells them apart by the source change.
+An all-ones H1 rules out the states whose source cannot be sending all ones.
+
+The worst case is a declaration that reaches the staging set of the alarm unit
+just after a snapshot, which the switch then follows by more than one frame.
+``sncp_snapshot`` (seed 44, 14 frames) produces it on all four ports. The
+heads of rounds 0 to 47 of each port select STS-1 #1 to #48 as working and
+#49 to #96 as protect, and AIS-P starts on every working input in frame 8.
+Within a port the H2 of each round comes one cycle later than the one before,
+and ``--rx-phase 25713,25703,25693,25683`` moves each port 10 cycles earlier
+than the one before, so that the declarations of every port fall on both sides
+of the snapshot of one transmit frame.
+
+The scenario line ``sncp_snapshot 16`` makes the run fail unless some input
+round has one declaration that missed the first snapshot after it and one that
+made it, with span starts at most 16 cycles apart. The model prints the
+closest pair. If the receive or transmit latency of the block changes, the
+run can fail this check, and the phases must then be found again with a short
+run that prints the switches of every head. With ``--rx-phase 25600`` on every
+port all 192 declarations made the snapshot, and the run failed on this check.
+
+In the run the last round that missed the snapshot was round 38 of port 0,
+28 of port 1, 18 of port 2 and 8 of port 3, each with its H2 190, 210, 230 or
+250 cycles before ``out.tt.fs``, and the next round of the same port made it
+with one cycle less. The 96 switches that missed came 39,070 to 39,138
+cycles (at most 1.0066 frames) after the H2 of their input, within the bound
+of 39,156 cycles (1.007 frames) even though the bound counts from the
+declaration, which comes after the H2. The 96 that made it came 181 to 249
+cycles after the H2.
 
 Mutants
 -------
