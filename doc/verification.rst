@@ -96,10 +96,10 @@ suite. A run taken out of CI moves to a regress list.
      - ``reset_rx`` and ``reset_tx``
      -
    * - Other scenarios
-     - ``sncp_sf``, ``sncp_sd_hold``, ``sncp_group``, ``sncp_snapshot``,
+     - ``sncp_sf``, ``sncp_sd_hold``, ``sncp_group``,
        ``lo_vt15`` and ``lo_tu12`` with ``--lo-alarm`` (seeds 63 and 64), and
        of the per-slot table runs below the M1 run without errors
-     - ``ais_timing_sweep``, ``directed_ptr``, ``rx_dec_h3``, ``lo_vt15`` and
+     - ``ais_timing_sweep``, ``directed_ptr``, ``rx_dec_h3``, ``sncp_snapshot``, ``lo_vt15`` and
        ``lo_tu12`` without ``--lo-alarm`` (seeds 61 and 62), ``path_defects``
        (36 frames, seed 51, and 103 frames, seed 52), the other per-slot
        table runs, and ``uneq_192c`` and ``jump_unsettled`` for the payload

@@ -144,7 +144,7 @@ are pessimistic and speeds are given per CPU second.
 | Target 3: ±100 ppm, 256 frames | +100,−100 ppm (seed 13): no slip, 28,224 transmit decrements, every one of 768 heads within one justification of the model's ideal store (27,456 sent against 27,648), and the run passes. −100,+100 ppm (seed 14): no slip, 29,952 transmit increments, and the 768 tracked heads sent exactly the 29,184 justifications of the ideal store | `make test` |
 | Path overhead defects | `path_defects` (36 frames, seed 51) passes, in the last CI run before it moved to `make regress`: PLM-P, PDI-P, VC-AIS, UNEQ-P, RDI-P, ERDI-P and LOM on SONET and SDH ports, with every path status, alarm state and event read, the drop AIS and the transmit G1 codes of add slots equal to the model. The 103-frame run (seed 52), last run before the per-slot RAM move, also raises and clears TIM-P and `TRACE_STABLE` on a 16-byte trace of a SONET and an SDH port and passes, with 5,928 path status, alarm state and event reads, 669 transmit G1 codes and 181 accepted trace bytes equal to the model | `make regress` |
 | Target 2 for VT and TU: AIS-V within the table's bounds | `lo_vt15` (VT1.5, seed 61) and `lo_tu12` (TU-12, seed 62), now in `make regress`, passed against the model in their last runs, with every drop byte of the lane, its AIS-V and V5 marks and the region 9 tables compared. The first AIS-V drop byte came at most 4.5 µs (VT1.5, 29 onsets) and 3.7 µs (TU-12, 2 onsets) after the record that declared it, against 500 µs and 1,000 µs. With `--lo-alarm` (seeds 63 and 64, in CI) the same scenarios pass with `VT_STATE`, `VT_EBC` and the transmit V5 and K4 of the lane compared | `make test`, `make regress` |
-| SNCP, bank copy and add groups | `sncp_sf` (AIS-P and LOP-P, both inputs failed, a switch on a swap boundary) `sncp_sd_hold` (EXC and DEG with hold-off, wait-to-restore and revertive return) and `sncp_group` (STS-3c and STS-12c groups) pass against the model. In these runs the bank copy, the writes refused during a copy or a pending swap, the map reads and the STS-3c add group set by its head alone agreed with the model. `sncp_snapshot` places AIS-P declarations on both sides of one selector snapshot on every port, and the 96 switches that missed it came at most 1.0066 frames after the input's H2, inside the bound of 1.007 frames | `make test` |
+| SNCP, bank copy and add groups | `sncp_sf` (AIS-P and LOP-P, both inputs failed, a switch on a swap boundary) `sncp_sd_hold` (EXC and DEG with hold-off, wait-to-restore and revertive return) and `sncp_group` (STS-3c and STS-12c groups) pass against the model. In these runs the bank copy, the writes refused during a copy or a pending swap, the map reads and the STS-3c add group set by its head alone agreed with the model. `sncp_snapshot` (in `make regress`) places AIS-P declarations on both sides of one selector snapshot on every port, and the 96 switches that missed it came at most 1.0066 frames after the input's H2, inside the bound of 1.007 frames | `make test`, `make regress` |
 | Per-slot tables at the top level | The M1 to M4 runs of the design review pass against the model: B3 and REI-P of STS-48c and STS-3c groups at 1e-3 (seeds 71 and 72) and every B3 count 0 without errors (seed 73), a map restart with configuration and counts read before and after (`map_restart`), every register's reset value after each reset (`reset_values`, 49,194 values), path records across a PM edge (`pm_straddle`), SNCP on EXC and DEG with `PATH_STATE` and `TCA_SUMMARY` (`sncp_sd_tca`), and PJE reads that meet their update (`pje_read_update`). Seed 73 runs in CI, the others in `make regress` | `make test`, `make regress` |
 | Random runs with cross-connect swaps | Random runs draw two to four bank swaps to other sources with multicast and protect mode, and the model follows the map. Seeds 41 and 42 pass in CI, and 43 to 47 and 101 to 105 passed when run by hand. Seeds 102 to 104 first failed on a fault of the harness's payload trackers (zero bytes of unequipped groups, and a silent jump before a slot settled), which the scenarios `uneq_192c` and `jump_unsettled` of `make regress` now hold | `make test`, `make regress` |
 | Line and branch coverage | 95.8% of the lines and 95.2% of the branches of the RTL, and every unit at 90% or more except `lo` (87.1% of lines, 85.5% of branches), whose run lost nine tests that fail in the Verilator build only (`doc/known-issues.rst`). `es` reaches 98.5% and 94.4% and `ptrgen` 100% and 97.8% now that the esgen testbench is in the run. Of the 69 cover points of the test plan, 29 were hit and 40 missed, mostly top-level and VT points, which need the scenario runs and the failing lo tests. One full run on the tree after the per-slot RAM move and before the elastic store and reset crossing fixes, not in CI | `make coverage` |
