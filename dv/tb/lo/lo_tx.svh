@@ -60,20 +60,28 @@
     return mod(offset_of(f, b) - txc_pointer[v], geo.vc_bytes);
   endfunction
 
-  // Expected {own, spe, v5} of a requested byte
-  function automatic logic [2:0] tx_expected_req(input int round, input int d);
+  // Expected {own, spe, v5} of a requested byte, and which of the three bits are known
+  function automatic logic [2:0] tx_expected_req(input int round, input int d,
+                                                 output logic [2:0] known);
     int srow = d / 87;
     int c = d % 87;
     bit head = !sdh || round < 16;
+    known = 3'b111;
     if (!tx_enable || cfg_err) return 3'b000;
-    if (!txk_built[round]) return 3'bxxx;
+    if (!txk_built[round]) begin
+      known = 3'b000;
+      return 3'b000;
+    end
     if (c == 0) begin
       if (!head) return 3'b100;
       if (srow <= 3) return 3'b000;
       return (srow == 5) ? 3'b100 : 3'b110;
     end
     if (ctab_kind[c] != 2) return 3'b100;
-    if (!txk_frame_ok[round]) return 3'bx00;
+    if (!txk_frame_ok[round]) begin
+      known = 3'b011;
+      return 3'b000;
+    end
     begin
       int v = round * geo.vts_per_slot + ctab_local[c];
       int b = geo.cols * srow + ctab_col[c];
@@ -107,9 +115,15 @@
         txk_hold[v] = 0;
         txk_v1_req_seen[v] = 0;
       end
-      if (!txk_vt_started[v]) return txk_uncertain[v] ? 3'b1xx : 3'b100;
+      if (!txk_vt_started[v]) begin
+        if (txk_uncertain[v]) known = 3'b100;
+        return 3'b100;
+      end
       if (b == 0) return 3'b100;
-      if (txk_hold[v]) return 3'b1xx;
+      if (txk_hold[v]) begin
+        known = 3'b100;
+        return 3'b100;
+      end
       idx = tx_vt_idx(v, f, b);
       if (txc_mode[v] != 0) return 3'b100;
       if (idx == 0) return 3'b101;
@@ -236,16 +250,17 @@
       k = int'((tx_now - 1) % 8);
       if (tx_now >= 1) begin
         logic [2:0] want;
+        logic [2:0] known;
         tx_ring[k].req = {add.req_own[lane], add.req_spe[lane], add.req_v5[lane]};
         for (int l = 0; l < LANES; l++)
           if (l != lane && (add.req_own[l] !== 1'b0 || add.req_v5[l] !== 1'b0))
             tx_fail($sformatf("request on lane %0d outside the transmit lane", l));
         if (tx_ring[k].spe) begin
-          want = tx_expected_req(tx_ring[k].round, tx_ring[k].d);
-          if (!$isunknown(want[2]) && tx_ring[k].req[2] !== want[2])
+          want = tx_expected_req(tx_ring[k].round, tx_ring[k].d, known);
+          if (known[2] && tx_ring[k].req[2] !== want[2])
             tx_fail($sformatf("req_own %b at d %0d of round %0d, expected %b", tx_ring[k].req[2],
                               tx_ring[k].d, tx_ring[k].round, want[2]));
-          if (want[2] === 1'b1 && !$isunknown(want[1:0]) && tx_ring[k].req[1:0] !== want[1:0])
+          if (known[2] && want[2] && known[1:0] == 2'b11 && tx_ring[k].req[1:0] !== want[1:0])
             tx_fail($sformatf("req_spe, req_v5 %b at d %0d of round %0d, expected %b",
                               tx_ring[k].req[1:0], tx_ring[k].d, tx_ring[k].round, want[1:0]));
         end else if (tx_ring[k].req[2] !== 1'b0) begin

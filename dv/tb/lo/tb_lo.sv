@@ -256,6 +256,7 @@ module tb_lo;
   // Expected marks of the word on the stream
   logic [LANES-1:0] exp_v5;
   logic [LANES-1:0] exp_ais;
+  bit ais_free;
   bit drop_loose;
   int cur_vt;
   bit tx_v5_now;
@@ -1175,6 +1176,7 @@ module tb_lo;
     qt.round = 6'(round);
     exp_v5 = '0;
     exp_ais = '0;
+    ais_free = 0;
     cur_vt = -1;
     drop_loose = (now >= clear_end - 8 && now < clear_end + 8);
     filler = filler ^ (filler << 13);
@@ -1254,7 +1256,8 @@ module tb_lo;
           v5_disagree++;
         exp_v5[lane] = marks[1];
         exp_ais[lane] = marks[0];
-        if (drop_loose) exp_ais[lane] = 1'bx;
+        // Free the AIS-V mark with a flag rather than x, which a two-state build reads as 0 or 1
+        ais_free = drop_loose;
         if (marks[1]) v5_marks++;
         if (marks[0]) ais_marks++;
       end else if (head && c == 0) begin
@@ -1393,7 +1396,7 @@ module tb_lo;
 
     // Drop marks of the word on the stream
     for (int l = 0; l < LANES; l++) begin
-      if (exp_ais[l] !== 1'bx && drop.ais[l] !== exp_ais[l])
+      if (!(l == lane && ais_free) && drop.ais[l] !== exp_ais[l])
         fail($sformatf("drop.ais[%0d] %b, expected %b (row %0d col %0d round %0d)", l,
                        drop.ais[l], exp_ais[l], (now / CYCLES_PER_ROW) % ROWS,
                        (now / ROUNDS) % COLS, now % ROUNDS));
