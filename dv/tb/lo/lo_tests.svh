@@ -412,7 +412,7 @@
       tx_j2_pos[targets[k]] = len - 10;
       tx_j2_msg[targets[k]] = (k == 0 || k == 2) ? 5 : 9;
     end
-    if (sdh) at(targets[0], raise_mf, E_J2, 9);
+    at(targets[0], raise_mf, E_J2, 9);
     bring_up();
     foreach (targets[k]) begin
       write_expected_trace(targets[k], 9);
@@ -429,11 +429,9 @@
     wait_until_mf(raise_mf);
     check_targets();
     foreach (targets[k]) check_accepted_trace(targets[k]);
-    if (sdh) begin
-      wait_until_mf(raise_mf + 4 * len + 4);
-      check_targets();
-      foreach (targets[k]) check_accepted_trace(targets[k]);
-    end
+    wait_until_mf(raise_mf + 4 * len + 4);
+    check_targets();
+    foreach (targets[k]) check_accepted_trace(targets[k]);
     expect_seen(defect_records[3] > 0, "TIM-V");
   endtask
 
