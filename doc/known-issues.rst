@@ -502,24 +502,17 @@ Weaknesses
        list. The simulator passes it, so Verilator's ``disable iff`` appears
        not to cover an attempt that straddles a one-cycle reset. That was not
        examined further.
-   * - lo test ``tx_add`` seed 1 in Verilator
-     - It passes in the simulator and fails in the Verilator build of the
-       coverage run, so it is left out of ``dv/coverage/units.list``. With the
-       present RTL the testbench reads ``drop.ais[9]`` 0 where it expects 1
-       at 15 bytes of row 0, column 28, rounds 11 to 26, about 1,355 cycles
-       after the start, and then ``req_spe`` 1 on round 14 where it expects 0.
-       ``tx_add`` gives the same errors with all initial values 0, and
-       ``smoke`` seed 1 gives the same 15 start-up errors in Verilator. Both
-       pass in the simulator, as do ``tx_add`` seeds 11 and 12. ``random`` seed 4, which
-       failed in the same build before, now passes in Verilator and is in the
-       list again. The cause was not found. The testbench's clocks
-       (``#1`` and ``#1.0001``, with no time scale) round to the same period
-       at the default precision of both tools (1 ps in Verilator, 1 ns in the
-       simulator), so every receive and transmit edge falls in one time step
-       and the order of the two domains' processes is the simulator's choice.
-       Verilator also draws other random values than the simulator for the
-       same seed. Either can make the two runs differ, and neither was ruled
-       out.
+   * - Clocks of the lo testbench
+     - The testbench's clocks (``#1`` and ``#1.0001``, with no time scale)
+       round to the same period at the default precision of both tools (1 ps
+       in Verilator, 1 ns in the simulator), so every receive and transmit
+       edge falls in one time step and the two halves of ``aoh_lo`` never
+       drift apart in a unit test. The testbench drives every input with
+       non-blocking writes and reads the outputs before they change, so the
+       block sees the same inputs in either tool. Its test tasks and its
+       clocked model, however, share model state through blocking writes at
+       the same edge, and which of them runs first is the tool's choice. All
+       lo tests pass in both tools, but that order was not made fixed.
    * - CI time on two cores
      - The pool's two-slot replay of the last CI log, with the present lists,
        is 4,299 s (72 minutes), so the 75-minute budget holds with about three

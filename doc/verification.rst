@@ -1364,6 +1364,12 @@ coverage refuses the option). The data are merged with
 each unit to ``build/coverage/report.txt``. A run that fails, a run that writes
 no data and a testbench that does not build all fail the target.
 
+The unit testbenches run two-state in this build. Every x that they assign
+becomes a random 0 or 1 (``--x-assign unique``), and ``$isunknown`` is never
+true. A testbench must therefore mark an expectation that it does not judge
+with a flag of its own, never with x, or it fails in Verilator while it passes
+in the simulator.
+
 A unit is a folder of ``rtl/`` (``pkg`` is ``rtl/aoh_pkg.sv``). The interfaces
 and ``aoh_top`` hold no statements, so they have no coverage points. The
 counts are taken per source line over all instances:
@@ -1620,7 +1626,7 @@ that must pass.
      - PLM-V entry and exit on both standards
      - ``dv/tb/lo``
    * - ``vt_vc_ais``
-     - VC-AIS of a VT entered and left on both standards
+     - VC-AIS of a VT entered and left on SDH, the only standard that has it
      - ``dv/tb/lo``
    * - ``vt_tim_v``
      - TIM-V entry and exit on both standards
@@ -1629,10 +1635,10 @@ that must pass.
      - RDI-V entry and exit on both standards
      - ``dv/tb/lo``
    * - ``vt_rfi_v``
-     - RFI-V entry and exit on both standards
+     - RFI-V entry and exit on SONET, the only standard that has it
      - ``dv/tb/lo``
    * - ``vt_erdi_v``
-     - ERDI-V code set and cleared on both standards
+     - ERDI-V code set and cleared on SONET, the only standard that has it
      - ``dv/tb/lo``
    * - ``vt_pointer``
      - VT pointer increment and decrement on both standards

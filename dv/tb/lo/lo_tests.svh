@@ -322,6 +322,7 @@
           at(v, WARM + 11, E_ERDI, 3'b101);
           at(v, WARM + 22, E_ERDI, 3'b110);
           at(v, WARM + 31, E_ERDI, 3'b011);
+          at(v, WARM + 42, E_ERDI, 3'b001);
         end
         default: begin
           at(v, WARM, E_RFI, 1);
@@ -333,7 +334,7 @@
     bring_up();
     wait_until_mf(WARM + 11);
     check_targets();
-    wait_until_mf(WARM + (sdh ? 16 : 34));
+    wait_until_mf(WARM + (sdh ? 16 : 58));
     check_targets();
     expect_seen(defect_records[4] > 0, "RDI-V");
     if (!sdh) expect_seen(defect_records[5] > 0 && defect_records[6] > 0, "RFI-V and ERDI-V");
@@ -353,7 +354,10 @@
           at(v, WARM, E_LABEL, 3'b111);
           at(v, WARM + 10, E_LABEL, 3'b010);
         end
-        2: at(v, WARM, E_LABEL, 3'b011);
+        2: begin
+          at(v, WARM, E_LABEL, 3'b011);
+          at(v, WARM + 10, E_LABEL, 3'b100);
+        end
         default: at(v, WARM + 2, E_LABEL, 3'b110);
       endcase
     end
