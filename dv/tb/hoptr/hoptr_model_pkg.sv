@@ -7,6 +7,12 @@ package hoptr_model_pkg;
   localparam logic [9:0] I_MASK = 10'b1010101010;
   localparam logic [9:0] D_MASK = 10'b0101010101;
 
+  // Condition that took a head or member into LOP in its last frame
+  localparam int LOP_NONE = 0;
+  localparam int LOP_INVALID = 1;
+  localparam int LOP_NDF = 2;
+  localparam int LOP_WINDOW = 3;
+
   typedef enum int {
     M_NORM = 0,
     M_AIS  = 1,
@@ -37,6 +43,7 @@ package hoptr_model_pkg;
     int window_normal;
     int window_ais;
     bit ones;
+    int lop_cause;
     longint pje_inc;
     longint pje_dec;
   } slot_model_t;
@@ -109,6 +116,7 @@ package hoptr_model_pkg;
     bit adjust_ok;
 
     rec = '0;
+    s.lop_cause = LOP_NONE;
     if (held) begin
       rec.ais  = (s.state == M_AIS);
       rec.lop  = (s.state == M_LOP);
@@ -180,6 +188,13 @@ package hoptr_model_pkg;
     s.invalid_count = valid ? 0 : s.invalid_count + 1;
 
     old_state = s.state;
+
+    // Name the rule that a LOP entry in this frame follows. Eight NDF enables also expire a
+    // window that the frame before them restarted, so the NDF rule is named first.
+    if (s.ndf_count >= 8 && !member) s.lop_cause = LOP_NDF;
+    else if (s.invalid_count >= 8) s.lop_cause = LOP_INVALID;
+    else if (window_fired) s.lop_cause = LOP_WINDOW;
+
     if (member) begin
       case (s.state)
         M_NORM: begin
@@ -235,6 +250,7 @@ package hoptr_model_pkg;
     if (rec.inc) s.pje_inc++;
     if (rec.dec) s.pje_dec++;
 
+    if (s.state != M_LOP || old_state == M_LOP) s.lop_cause = LOP_NONE;
     if (s.state != old_state) begin
       s.ais_count = 0;
       s.candidate_count = 0;

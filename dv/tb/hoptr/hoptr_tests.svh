@@ -44,6 +44,29 @@ localparam int SPLIT_ROUND = 20;
 localparam int SPLIT_RESET_END = 3 * CYCLES_PER_ROW + SPLIT_ROUND;
 int hot_pointer = 300;
 
+// Slots of the defect_edges test, one head pair of each vote rule and two members of each size
+localparam int RULE_HEADS[2] = '{16 * 8 + 1, 16 * 8 + 9};
+localparam int NDF_HEADS[2] = '{16 * 9 + 2, 16 * 9 + 10};
+localparam int BAD_OFFSET = 1000;
+int ais_member[CT_STS768C+1];
+int lop_member[CT_STS768C+1];
+int ndf_from[2] = '{-1, -1};
+int rule_pointer[2];
+
+// Pick the first two members of each group size in the map
+function automatic void pick_members();
+  for (int t = 0; t <= CT_STS768C; t++) begin
+    ais_member[t] = -1;
+    lop_member[t] = -1;
+  end
+  for (int s = 0; s < SLOTS; s++) begin
+    int t = int'(cfg.ctype[s%16][(s/16)%16]);
+    if (!is_member[s]) continue;
+    if (ais_member[t] < 0) ais_member[t] = s;
+    else if (lop_member[t] < 0) lop_member[t] = s;
+  end
+endfunction
+
 // Transmitter of a head
 function automatic logic [15:0] head_word(input int s);
   int p = tx_pointer[s];
@@ -142,6 +165,25 @@ function automatic void configure_test();
       frames   = 24;
       cfg.mode = LINE_1X768;
       set_all(CT_STS768C);
+    end
+    "defect_edges": begin
+      frames = 34;
+      if ($test$plusargs("mode768")) begin
+        cfg.mode = LINE_1X768;
+        set_all(CT_STS768C);
+      end else begin
+        sdh_port[2] = 1;
+        sdh_port[3] = 1;
+        for (int p = 0; p < 16; p++) begin
+          for (int l = 4; l < 8; l++) cfg.ctype[l][p] = CT_STS192C;
+          cfg.ctype[12][p] = CT_STS48C;
+          cfg.ctype[13][p] = CT_STS12C;
+          cfg.ctype[14][p] = CT_STS3C;
+        end
+      end
+      map_groups();
+      pick_members();
+      foreach (RULE_HEADS[i]) rule_pointer[i] = tx_pointer[RULE_HEADS[i]];
     end
     "random": begin
       frames = 40;
@@ -367,6 +409,41 @@ function automatic void choose_words(input int f);
         words[0] = ndf_word(0, MAX_OFFSET);
       end
       if (f == 6 || f == 7) words[C768_MEMBER] = garbage_word(C768_MEMBER);
+    end
+    "defect_edges": begin
+      // Members: 3 AIS indications from frame 5, and 8 invalid words from frame 5
+      for (int t = CT_STS3C; t <= CT_STS768C; t++) begin
+        if (ais_member[t] >= 0 && f >= 5 && f <= 7) words[ais_member[t]] = 16'hffff;
+        if (lop_member[t] >= 0 && f >= 5 && f <= 12) words[lop_member[t]] = garbage_word(lop_member[t]);
+      end
+      if (cfg.mode == LINE_4X192) begin
+        // Heads: AIS left by NDF, an increment, a decrement, and LOP from 8 invalid pointers
+        foreach (RULE_HEADS[i]) begin
+          int s = RULE_HEADS[i];
+          if (f >= 9) words[s] = normal_word(s, rule_pointer[i]);
+          if (f >= 5 && f <= 7) words[s] = 16'hffff;
+          if (f == 8) words[s] = ndf_word(s, rule_pointer[i]);
+          if (f == 12) begin
+            words[s] = inc_word(s, rule_pointer[i]);
+            rule_pointer[i] = (rule_pointer[i] + 1) % (MAX_OFFSET + 1);
+          end
+          if (f == 16) begin
+            words[s] = dec_word(s, rule_pointer[i]);
+            rule_pointer[i] = (rule_pointer[i] + MAX_OFFSET) % (MAX_OFFSET + 1);
+          end
+          if (f >= 20 && f <= 27) words[s] = {4'b0110, ss_bits(s), 10'(BAD_OFFSET)};
+        end
+
+        // Start 8 NDF enables in the frame after the LOP window restarts, so that the window
+        // and the NDF rule both end in the eighth
+        foreach (NDF_HEADS[i]) begin
+          int s = NDF_HEADS[i];
+          if (ndf_from[i] < 0 && f >= 6 && model[s].state == M_NORM && model[s].window == 0) begin
+            ndf_from[i] = f;
+          end
+          if (ndf_from[i] >= 0 && f < ndf_from[i] + 8) words[s] = ndf_word(s, tx_pointer[s]);
+        end
+      end
     end
     "regs": begin
       words[HOT_SLOT] = normal_word(HOT_SLOT, hot_pointer);
@@ -783,6 +860,40 @@ function automatic void final_checks();
       expect_record(14, 0, QUIET, "STS-768c decrement inside 3 frames");
       expect_record(17, 0, INC, "STS-768c increment");
       for (int s = 1; s < SLOTS; s++) expect_record(20, s, QUIET, "STS-768c member");
+    end
+    "defect_edges": begin
+      for (int t = CT_STS3C; t <= CT_STS768C; t++) begin
+        if (ais_member[t] >= 0) begin
+          expect_record(7, ais_member[t], AIS, "AIS-C after 3 indications");
+          expect_record(10, ais_member[t], QUIET, "CONC after 3 indicators");
+        end
+        if (lop_member[t] >= 0) begin
+          if (!seen_record(12, lop_member[t]).lop) fail($sformatf("no LOP-C on slot %0d", lop_member[t]));
+          expect_record(15, lop_member[t], QUIET, "CONC after LOP-C");
+        end
+      end
+      if (cfg.mode == LINE_4X192) begin
+        foreach (RULE_HEADS[i]) begin
+          expect_record(7, RULE_HEADS[i], AIS, "AIS-P after 3 indications");
+          expect_record(8, RULE_HEADS[i], NDF, "NDF enable leaves AIS-P");
+          expect_record(12, RULE_HEADS[i], INC, "increment");
+          expect_record(16, RULE_HEADS[i], DEC, "decrement");
+          expect_record(26, RULE_HEADS[i], QUIET, "7 invalid pointers");
+          expect_record(27, RULE_HEADS[i], LOP, "LOP-P after 8 invalid pointers");
+          expect_record(30, RULE_HEADS[i], NDF, "third equal new pointer leaves LOP-P");
+        end
+        foreach (NDF_HEADS[i]) begin
+          if (ndf_from[i] < 0) begin
+            fail($sformatf("no run of NDF enables on slot %0d", NDF_HEADS[i]));
+            continue;
+          end
+          for (int f = ndf_from[i]; f < ndf_from[i] + 7; f++) begin
+            expect_record(f, NDF_HEADS[i], NDF, "NDF enable accepted");
+          end
+          expect_record(ndf_from[i] + 7, NDF_HEADS[i], LOP, "LOP-P after 8 NDF enables");
+          expect_record(ndf_from[i] + 10, NDF_HEADS[i], NDF, "third equal new pointer");
+        end
+      end
     end
     "ber", "ber_782": begin
       for (int s = 0; s < SLOTS; s++) begin

@@ -270,6 +270,79 @@ module tb_hoptr;
   localparam record_t DEC = 6'b000010;
   localparam record_t NDF = 6'b000001;
 
+  // Cover points, sampled on records that matched the model
+  typedef enum int {
+    PS_AIS_P,
+    PS_LOP_P
+  } pointer_state_e;
+
+  typedef enum int {
+    PE_INC,
+    PE_DEC,
+    PE_NDF
+  } pointer_event_e;
+
+  typedef enum int {
+    MD_AIS_C,
+    MD_LOP_C
+  } member_defect_e;
+
+  covergroup cover_hoptr_state with function sample (pointer_state_e state, bit raised, bit rule);
+    state_cp: coverpoint state {bins ais_p = {PS_AIS_P}; bins lop_p = {PS_LOP_P};}
+    edge_cp: coverpoint raised {bins exit = {0}; bins entry = {1};}
+    rule_cp: coverpoint rule {bins majority = {0}; bins eight_of_ten = {1};}
+    pointer_state: cross state_cp, edge_cp, rule_cp;
+  endgroup
+
+  covergroup cover_hoptr_event with function sample (pointer_event_e kind, bit rule);
+    event_cp: coverpoint kind {bins inc = {PE_INC}; bins dec = {PE_DEC}; bins ndf = {PE_NDF};}
+    rule_cp: coverpoint rule {bins majority = {0}; bins eight_of_ten = {1};}
+    pointer_event: cross event_cp, rule_cp;
+  endgroup
+
+  covergroup cover_lop_cause with function sample (int cause);
+    lop_cause: coverpoint cause {bins invalid = {LOP_INVALID}; bins ndf_run = {LOP_NDF};}
+  endgroup
+
+  covergroup cover_member with function sample (member_defect_e defect, bit raised, ctype_e group);
+    defect_cp: coverpoint defect {bins ais_c = {MD_AIS_C}; bins lop_c = {MD_LOP_C};}
+    edge_cp: coverpoint raised {bins exit = {0}; bins entry = {1};}
+    group_cp: coverpoint group {
+      bins sts3c = {CT_STS3C};
+      bins sts12c = {CT_STS12C};
+      bins sts48c = {CT_STS48C};
+      bins sts192c = {CT_STS192C};
+      bins sts768c = {CT_STS768C};
+    }
+    member_defect: cross defect_cp, edge_cp, group_cp;
+  endgroup
+
+  cover_hoptr_state cover_states = new;
+  cover_hoptr_event cover_events = new;
+  cover_lop_cause cover_causes = new;
+  cover_member cover_members = new;
+  record_t last_record[SLOTS];
+  bit last_checked[SLOTS];
+
+  function automatic void cover_record(input int slot, input record_t now);
+    int lane = slot % 16;
+    bit rule = cfg.vote_8of10[lane_port_of(lane)];
+    ctype_e group = cfg.ctype[lane][(slot/16)%16];
+    if (last_checked[slot] && is_member[slot]) begin
+      if (now.ais != last_record[slot].ais) cover_members.sample(MD_AIS_C, now.ais, group);
+      if (now.lop != last_record[slot].lop) cover_members.sample(MD_LOP_C, now.lop, group);
+    end else if (last_checked[slot]) begin
+      if (now.ais != last_record[slot].ais) cover_states.sample(PS_AIS_P, now.ais, rule);
+      if (now.lop != last_record[slot].lop) cover_states.sample(PS_LOP_P, now.lop, rule);
+      if (now.lop && !last_record[slot].lop) cover_causes.sample(model[slot].lop_cause);
+    end
+    if (now.inc) cover_events.sample(PE_INC, rule);
+    if (now.dec) cover_events.sample(PE_DEC, rule);
+    if (now.ndf) cover_events.sample(PE_NDF, rule);
+    last_record[slot]  = now;
+    last_checked[slot] = 1;
+  endfunction
+
   `include "hoptr_tests.svh"
 
   // Run the model over one frame
@@ -305,6 +378,7 @@ module tb_hoptr;
           model[s].pje_dec = 0;
         end
         model_prev[s] = model[s];
+        last_checked[s] = 0;
         marking[s] = idle;
         marking_next[s] = idle;
       end
@@ -384,6 +458,9 @@ module tb_hoptr;
           if (evt.evt[l].lop) lop_records++;
           if (evt.evt[l] !== expected[s]) begin
             fail($sformatf("slot %0d record %06b, expected %06b", s, evt.evt[l], expected[s]));
+            last_checked[s] = 0;
+          end else begin
+            cover_record(s, evt.evt[l]);
           end
         end
       end else if (evt.valid[l] !== 1'b0) begin
