@@ -204,6 +204,30 @@ module tb_hopoh;
   int b3_records;
   int rei_records;
 
+  // Cover points, sampled on records that matched the model
+  covergroup cover_hopoh_b3 with function sample (std_e standard);
+    b3_errors: coverpoint standard {bins sonet = {STD_SONET}; bins sdh = {STD_SDH};}
+  endgroup
+
+  covergroup cover_hopoh_trace with function sample (bit fmt16, bit raised);
+    format_cp: coverpoint fmt16 {bins bytes_64 = {0}; bins bytes_16 = {1};}
+    edge_cp: coverpoint raised {bins exit = {0}; bins entry = {1};}
+    trace_tim: cross format_cp, edge_cp;
+  endgroup
+
+  cover_hopoh_b3 cover_b3 = new;
+  cover_hopoh_trace cover_trace = new;
+  bit cover_tim[SLOTS];
+  bit cover_known[SLOTS];
+
+  function automatic void cover_record(int slot, poh_evt_t rec);
+    if (rec.b3_errors != 0) cover_b3.sample(slot_sdh(slot) ? STD_SDH : STD_SONET);
+    if (head_of[slot] != slot) return;
+    if (cover_known[slot] && rec.tim != cover_tim[slot]) cover_trace.sample(cfg_fmt16[slot], rec.tim);
+    cover_tim[slot] = rec.tim;
+    cover_known[slot] = 1;
+  endfunction
+
   // Group head of a slot, from the concatenation rules
   // Start the POH plan of a slot
   function automatic void start_plan(int s);
@@ -419,6 +443,7 @@ module tb_hopoh;
       t_known[s] = 0;
       t_tim[s] = 0;
       t_stable[s] = 0;
+      cover_known[s] = 0;
       cfg_exp[s] = 8'h01;
       cfg_fmt16[s] = 0;
       cfg_tim_en[s] = 0;
@@ -937,6 +962,9 @@ module tb_hopoh;
               $error("lane %0d round %0d: record %b, expected round %0d record %b", l,
                      evt.round[l], evt.evt[l], e.round, e.rec);
               error_count++;
+              cover_known[16*int'(evt.round[l])+l] = 0;
+            end else begin
+              cover_record(16 * int'(evt.round[l]) + l, evt.evt[l]);
             end
             record_count++;
           end
@@ -1007,6 +1035,7 @@ module tb_hopoh;
       t_known[s] = 0;
       t_tim[s] = 0;
       t_stable[s] = 0;
+      cover_known[s] = 0;
     end
   endtask
 
