@@ -129,6 +129,50 @@ module tb_bermon;
 
   int last_poh_round[LANES];
 
+  // Cover points, sampled on outputs that matched the model
+  typedef enum int {
+    SF_EXC,
+    SD_DEG,
+    SD_DEG_EB
+  } integrator_e;
+
+  covergroup cover_bermon with function sample (integrator_e kind, bit line, bit raised, std_e standard);
+    kind_cp: coverpoint kind {bins exc = {SF_EXC}; bins deg = {SD_DEG}; bins deg_eb = {SD_DEG_EB};}
+    scope_cp: coverpoint line {bins path = {0}; bins line = {1};}
+    edge_cp: coverpoint raised {bins exit = {0}; bins entry = {1};}
+    std_cp: coverpoint standard {bins sonet = {STD_SONET}; bins sdh = {STD_SDH};}
+    sf_sd: cross kind_cp, scope_cp, edge_cp, std_cp;
+  endgroup
+
+  covergroup cover_path_tca with function sample (int table_index);
+    path_counter: coverpoint table_index {
+      bins n_ebc = {0};
+      bins f_ebc = {1};
+      bins n_ds = {2};
+      bins f_ds = {3};
+      bins pjc_pos = {4};
+      bins pjc_neg = {5};
+    }
+  endgroup
+
+  covergroup cover_line_tca with function sample (int register_index);
+    line_counter: coverpoint register_index {
+      bins b1_ebc = {0};
+      bins n_ebc = {1};
+      bins f_ebc = {2};
+      bins n_ds = {3};
+      bins f_ds = {4};
+    }
+  endgroup
+
+  cover_bermon cover_states = new;
+  cover_path_tca cover_path_alerts = new;
+  cover_line_tca cover_line_alerts = new;
+
+  function automatic void cover_edge(integrator_e kind, bit line, int port, bit now, bit last);
+    if (now != last) cover_states.sample(kind, line, now, std_port[port]);
+  endfunction
+
   // Helpers
   function automatic int port_of(int lane);
     return mode768 ? 0 : lane / 4;
@@ -610,6 +654,8 @@ module tb_bermon;
       reg_read(PATH_TCA + 16'(4 * s), value);
       if (value !== 32'(expected)) begin
         fail($sformatf("slot %0d alerts: read 0x%02h, expected 0x%02h", s, value, expected));
+      end else begin
+        for (int t = 0; t < PATH_TABLES; t++) if (expected[t]) cover_path_alerts.sample(t);
       end
       if (expected != 0) begin
         summary[s/32] = 1'b1;
@@ -622,6 +668,8 @@ module tb_bermon;
       reg_read(LINE_PORTS + 16'(64 * p + 'h18), value);
       if (value !== 32'(expected)) begin
         fail($sformatf("port %0d alerts: read 0x%02h, expected 0x%02h", p, value, expected));
+      end else begin
+        for (int k = 0; k < LINE_REGS; k++) if (expected[k]) cover_line_alerts.sample(k);
       end
       if (expected != 0) summary[24+p] = 1'b1;
     end
@@ -813,6 +861,10 @@ module tb_bermon;
     int falls = 0;
     bit last_sf[6];
     bit last_sd[6];
+    bit cover_sf[6];
+    bit cover_sd[6];
+    bit cover_line_sf[PORTS];
+    bit cover_line_sd[PORTS];
     int levels[8] = '{0, 9, 2, 0, 6, 1, 10, 0};
     setup_config(1'b0);
     hold_enable = 1'b0;
@@ -828,7 +880,11 @@ module tb_bermon;
       slots[i] = 16 * $urandom_range(0, ROUNDS - 1) + l;
       last_sf[i] = 0;
       last_sd[i] = 0;
+      cover_sf[i] = 0;
+      cover_sd[i] = 0;
     end
+    cover_line_sf = '{default: 0};
+    cover_line_sd = '{default: 0};
     for (int f = 0; f < 200; f++) begin
       int level = levels[(f/20)%8];
       if (f == 100) begin
@@ -843,8 +899,12 @@ module tb_bermon;
             path_exc[slots[i]].state   = 1'b0;
             path_deg[slots[i]].state   = 1'b0;
             path_degeb[slots[i]].state = 1'b0;
+            cover_sf[i] = 0;
+            cover_sd[i] = 0;
           end
         end
+        cover_line_sf[port] = 0;
+        cover_line_sd[port] = 0;
         line_exc[port].state   = 1'b0;
         line_deg[port].state   = 1'b0;
         line_degeb[port].state = 1'b0;
@@ -884,6 +944,11 @@ module tb_bermon;
                sf,
                sd
                ));
+        end else begin
+          cover_edge(SF_EXC, 0, port_of(l), sf, cover_sf[i]);
+          cover_sf[i] = sf;
+          cover_edge(SD_DEG, 0, port_of(l), sd, cover_sd[i]);
+          cover_sd[i] = sd;
         end
         if (sf && !last_sf[i] || sd && !last_sd[i]) rises++;
         if (!sf && last_sf[i] || !sd && last_sd[i]) falls++;
@@ -901,6 +966,11 @@ module tb_bermon;
                line_exc[p].state,
                line_deg[p].state
                ));
+        end else begin
+          cover_edge(SF_EXC, 1, p, line_exc[p].state, cover_line_sf[p]);
+          cover_line_sf[p] = line_exc[p].state;
+          cover_edge(SD_DEG, 1, p, line_deg[p].state, cover_line_sd[p]);
+          cover_line_sd[p] = line_deg[p].state;
         end
       end
       if (f % 50 == 49) begin
@@ -927,6 +997,8 @@ module tb_bermon;
     int lanes_used[LANES];
     int changes = 0;
     int kind_next[6];
+    bit cover_sd[6] = '{default: 0};
+    bit cover_line_sd[PORTS] = '{default: 0};
     setup_config(1'b0);
     hold_enable = 1'b0;
     do_reset(4);
@@ -1007,6 +1079,9 @@ module tb_bermon;
                sfsd.sd[l][r],
                path_degeb[slots[i]].state
                ));
+        end else begin
+          cover_edge(SD_DEG_EB, 0, port_of(l), path_degeb[slots[i]].state, cover_sd[i]);
+          cover_sd[i] = path_degeb[slots[i]].state;
         end
         if (previous[i] != path_degeb[slots[i]].state) changes++;
       end
@@ -1019,6 +1094,9 @@ module tb_bermon;
                sfsd.sd_line[p],
                line_degeb[p].state
                ));
+        end else begin
+          cover_edge(SD_DEG_EB, 1, p, line_degeb[p].state, cover_line_sd[p]);
+          cover_line_sd[p] = line_degeb[p].state;
         end
       end
       $display("[%0t] second %0d rated, %0d path DEG(EB) changes so far", $time, n, changes);
