@@ -261,6 +261,34 @@ task automatic test_ais();
   check_clean("after the port loss");
 endtask
 
+// Port 0 lost and silent, which sends AIS-P on the head of lane 0 round 0, then one NDF
+task automatic test_port_lost();
+  int ndf_before;
+  start(3);
+  checks_on();
+  wait_frames(1);
+  ndf_before = mon_ndf[0][0];
+  $display("%0t: port 0 lost and silent", $time);
+  ca.rx_lost[0] <= 1'b1;
+  for (int q = 0; q < QUARTERS; q++) if (map_768 || q == 0) rx_silent[q] = 1'b1;
+  wait_frames(2);
+  rx_silent = '{default: 1'b0};
+  if (!mon_ais[0][0]) begin
+    $error("head of lane 0 round 0 not in AIS-P");
+    errors++;
+  end
+  ca.rx_lost[0] <= 1'b0;
+  wait_frames(3);
+  $display("%0t: %0d NDF after the loss", $time, mon_ndf[0][0] - ndf_before);
+  if (mon_ndf[0][0] != ndf_before + 1) begin
+    $error("no single NDF after AIS-P ended");
+    errors++;
+  end
+  checks_on();
+  wait_frames(2);
+  check_clean("after the port loss");
+endtask
+
 // Wait until the output is the given number of cycles before row 3, column 0, round 0
 task automatic wait_before_h1(input int cycles);
   int target;
@@ -974,6 +1002,7 @@ task automatic run_test(input string name);
     "member_skew": test_member_skew();
     "recenter": test_recenter();
     "ais": test_ais();
+    "port_lost": test_port_lost();
     "ais_sweep": test_ais_sweep();
     "rx_ndf": test_rx_ndf();
     "rx_just": test_rx_just();
