@@ -65,8 +65,8 @@ Cover points
 ------------
 
 The points of the test plan in ``doc/verification.rst`` ("Cover points") that
-the last ``make coverage`` missed, and the features that have no point yet,
-are listed here with their reason.
+the last ``make coverage`` of their part missed or has no data for are listed
+here with their reason.
 
 .. list-table::
    :header-rows: 1
@@ -79,34 +79,18 @@ are listed here with their reason.
        pass in the simulator, but those parts were not run with
        ``make coverage`` on the shared machine after the points were added, so
        the target reports them as points without data.
-   * - ``top_*`` except ``top_ndf``
-     - Missed in ``make coverage COV_PARTS=top``. Its two 8-frame runs raise no
-       port or path defect and no received justification. They give only the
-       start-up NDF on both standards, LOP-P and LOP-C exits after start-up,
-       and heads of STS-1, STS-48c and STS-192c groups. The scenario runs that
-       raise the defects (``directed_ptr``, ``path_defects``,
-       ``lof_under_aisl``, the random runs) take 24 to 103 frames, at about
-       18 CPU s a frame in the coverage build, and are not in
+   * - ``top_lof``
+     - LOF takes 25 frames to declare and 25 to clear. Without AIS-L it fails
+       against the model (``lof_alone`` under "Failing top-level runs"), and
+       ``lof_under_aisl``, which passes, takes 84 frames, about 25 CPU
+       minutes in the coverage build, so neither is in
        ``dv/coverage/runs.list``.
-   * - ``ptrgen_ais``
-     - Missed in ``make coverage COV_PARTS=esgen``, whose build unrolled no
-       loop and failed the AIS tests ("Coverage run" under "Weaknesses"). The
-       list now builds the esgen testbench with short loops unrolled, in which
-       ``ais`` seed 1 and ``ais_sweep`` pass, but the part was not run again.
-   * - ``ptrgen_dec``, ``ptrgen_ndf`` on STS-768c
-     - Missed. The only STS-768c run of the list (``map768`` seed 6) is at
-       −100 ppm, which gives increments only, and its start-up NDF falls
-       before the checks start. A run at a positive offset is not in the list.
-   * - Points of ``aoh_hoptr``, ``aoh_hopoh`` and ``aoh_bermon`` in their own
-       testbenches
-     - Not written, because those testbenches are being changed with the move
-       of their per-slot state to RAM. They are left for later: the pointer
-       states and events of each vote rule (8-of-10 and majority), LOP-P from
-       invalid pointers and from repeated NDF, AIS-C and LOP-C of each
-       concatenation size, B3 errors, the 16-byte and 64-byte trace formats
-       with TIM-P, EXC, DEG and DEG(EB) of the path and the line on each
-       standard, and the threshold crossing of each PM counter. Until then the
-       pointer and path defects are counted at the top level (``top_*``).
+   * - ``top_tim_p``
+     - TIM-P on a 16-byte trace is raised at frame 52 and cleared at frame 100
+       of ``path_defects`` seed 52 (103 frames, about 31 CPU minutes in the
+       coverage build). The list has the 36-frame run (seed 51), which ends
+       before TIM-P is raised. TIM-P of both trace formats is counted in
+       ``dv/tb/hopoh`` (``hopoh_tim_16``, ``hopoh_tim_64``).
    * - SNCP switch causes at the top level
      - The harness counts no selector switch by its defect (AIS-P, LOP-P, port
        failure, EXC, DEG), because the model keeps its switch decisions to
@@ -251,7 +235,24 @@ No unit test fails.
 Failing top-level runs
 ----------------------
 
-No top-level run fails.
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Run
+     - Case
+   * - ``lof_alone`` (``make regress``)
+     - Stimulus: corrupted A1A2 for 30 frames from frame 8 on port 0 (SONET)
+       and port 1 (SDH), without AIS-L, so that LOF is declared at frame 33
+       or 34 and cleared at frame 63. Expected: the transmit payload of the
+       slots of both ports passes unchanged until the model's AIS action for
+       LOF. Seen: all-ones bytes where the model expects payload, between the
+       progress lines of frames 32 and 40 (for example slot 385, byte 21,068
+       of its frame, 0xFF where 0x21 was expected). The failure was seen in a
+       66-frame run with these events on ports 0 and 1 and other events on
+       ports 2 and 3. The model and the specification were not compared
+       at this point, so it is not known yet whether the block or the model
+       is wrong. No earlier top-level run raises LOF without AIS-L.
 
 Failing netlist checks
 ----------------------
@@ -484,9 +485,9 @@ Weaknesses
        pointer accepted after that LOP as no new pointer of the block.
    * - Coverage run
      - The coverage build of the harness runs about 3.6 times slower than the
-       normal build, so the run has only two 8-frame top-level runs (BER 1e-3
-       on 4 × STS-192, and ±100 ppm on 1 × STS-768 with a mixed map), none of
-       the scenario runs, and part of the unit tests. Lines and branches are
+       normal build, so the run has five short top-level runs of 100 frames in
+       all (``doc/verification.rst``, "Coverage") and part of the unit tests.
+       LOF and TIM-P at the top level would take 84 and 103 frames more. Lines and branches are
        counted per source line over all instances, so a line that one lane
        executes counts as hit for all lanes. The esgen testbench builds in
        about 80 CPU s with loops of more than four passes kept as loops

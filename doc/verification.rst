@@ -1381,9 +1381,15 @@ that cannot be reached qualifies. The target fails on an entry that matches
 no coverage point, so an entry cannot outlive its code.
 
 The coverage build of the harness runs about 3.6 times slower than the normal
-build (about 1,800 receive cycles per CPU second), so the top-level runs of the
-list are short, and the unit tests, which reach the corners of each unit, carry
-most of the figures. All ten unit testbenches build in Verilator. The esgen
+build (about 1,800 receive cycles per CPU second, or 18 CPU s a frame), so the
+top-level runs of the list are short, and the unit tests, which reach the
+corners of each unit, carry most of the figures. The list holds five runs of
+100 frames in all: the scenario ``port_pointer_defects`` (40 frames), which
+raises and clears LOS, OOF, AIS-L, RDI-L, AIS-P, LOP-P, AIS-C and LOP-C and
+makes an increment, a decrement and an NDF on a SONET and an SDH port,
+``path_defects`` seed 51 (36 frames) for the label, G1 and H4 defects, the two
+8-frame runs with bit errors and with a clock offset, and an 8-frame run with
+an STS-768c. All ten unit testbenches build in Verilator. The esgen
 testbench is built with ``--unroll-count 4 --unroll-stmts 1000`` (a ``build``
 line of ``dv/coverage/units.list``), because Verilator otherwise unrolls its
 loops over all 768 heads into one coroutine of 15 MB of C++ that the compiler
@@ -1421,7 +1427,12 @@ all fails the target. A missed point has a test or a reason in
 
 A unit testbench counts its points only on outputs that it has checked against
 its model, and the harness counts the events of the reference model in runs
-that must pass.
+that must pass. The pointer interpreter testbench takes the edges of a slot from
+two consecutive records that both matched the model, and its model names the
+rule behind each LOP-P entry. A run of 8 NDF enables also expires the LOP
+window, in the same frame at the earliest, so an entry where both end together
+is counted for the NDF rule, and ``defect_edges`` starts its run in the frame
+after the window restarts.
 
 .. list-table::
    :header-rows: 1
@@ -1476,7 +1487,7 @@ that must pass.
      - LOP-C of a group member entered and left on both standards
      - harness
    * - ``top_vc_ais``
-     - VC-AIS entry and exit on both standards
+     - VC-AIS entry and exit on SDH, the only standard with the label
      - harness
    * - ``top_uneq_p``
      - UNEQ-P entry and exit on both standards
@@ -1488,7 +1499,7 @@ that must pass.
      - TIM-P entry and exit on both standards
      - harness
    * - ``top_pdi_p``
-     - PDI-P entry and exit on both standards
+     - PDI-P entry and exit on SONET, the only standard with the labels
      - harness
    * - ``top_rdi_p``
      - RDI-P entry and exit on both standards
@@ -1511,6 +1522,68 @@ that must pass.
    * - ``top_concatenation``
      - Heads of every concatenation size, STS-1 to STS-768c, in a checked run
      - harness
+   * - ``hoptr_ais_p``
+     - Pointer state AIS entered and left under the 8-of-10 and the majority rule
+     - ``dv/tb/hoptr``
+   * - ``hoptr_lop_p``
+     - Pointer state LOP entered and left under each vote rule
+     - ``dv/tb/hoptr``
+   * - ``hoptr_inc``
+     - Increment accepted under each vote rule
+     - ``dv/tb/hoptr``
+   * - ``hoptr_dec``
+     - Decrement accepted under each vote rule
+     - ``dv/tb/hoptr``
+   * - ``hoptr_ndf``
+     - New offset accepted (NDF enable or third equal new pointer) under each vote rule
+     - ``dv/tb/hoptr``
+   * - ``hoptr_lop_invalid``
+     - LOP-P entered after 8 invalid pointers
+     - ``dv/tb/hoptr``
+   * - ``hoptr_lop_ndf``
+     - LOP-P entered after 8 NDF enables
+     - ``dv/tb/hoptr``
+   * - ``hoptr_ais_c``
+     - AIS-C entered and left in a member of each group size, STS-3c to STS-768c
+     - ``dv/tb/hoptr``
+   * - ``hoptr_lop_c``
+     - LOP-C entered and left in a member of each group size, STS-3c to STS-768c
+     - ``dv/tb/hoptr``
+   * - ``hopoh_b3``
+     - B3 errors counted on a SONET and on an SDH path
+     - ``dv/tb/hopoh``
+   * - ``hopoh_tim_16``
+     - TIM-P entered and left on a 16-byte trace
+     - ``dv/tb/hopoh``
+   * - ``hopoh_tim_64``
+     - TIM-P entered and left on a 64-byte trace
+     - ``dv/tb/hopoh``
+   * - ``pm_exc_path``
+     - Path EXC (SF) entered and left on both standards
+     - ``dv/tb/bermon``
+   * - ``pm_exc_line``
+     - Line EXC (SF) entered and left on both standards
+     - ``dv/tb/bermon``
+   * - ``pm_deg_path``
+     - Path DEG (SD) entered and left on both standards
+     - ``dv/tb/bermon``
+   * - ``pm_deg_line``
+     - Line DEG (SD) entered and left on both standards
+     - ``dv/tb/bermon``
+   * - ``pm_degeb_path``
+     - Path DEG(EB) entered and left on both standards
+     - ``dv/tb/bermon``
+   * - ``pm_degeb_line``
+     - Line DEG(EB) entered and left on both standards
+     - ``dv/tb/bermon``
+   * - ``pm_tca_path``
+     - Threshold crossing of each path counter (``N_EBC``, ``F_EBC``, ``N_DS``,
+       ``F_DS``, ``PJC_POS``, ``PJC_NEG``)
+     - ``dv/tb/bermon``
+   * - ``pm_tca_line``
+     - Threshold crossing of each line counter (``B1_EBC``, ``N_EBC``,
+       ``F_EBC``, ``N_DS``, ``F_DS``)
+     - ``dv/tb/bermon``
    * - ``ca_port_failure``
      - Action of LOS, LOF or AIS-L alone on a head, both standards
      - ``dv/tb/alarm``
@@ -1637,8 +1710,3 @@ that must pass.
    * - ``vt_pointer``
      - VT pointer increment and decrement on both standards
      - ``dv/tb/lo``
-
-The pointer interpreter, path overhead and performance monitor testbenches hold
-no covergroups yet. Their features are counted at the top level where the
-reference model logs them, and the points that only those testbenches reach
-are listed in ``doc/known-issues.rst`` ("Cover points").
