@@ -42,6 +42,7 @@ export POST_FINAL_REPORT_TCL = $(PNR_HOME)/final_checks.tcl
 CLOCKS_rxfrm  = rx_clk clk
 CLOCKS_rxline = rx_clk clk
 CLOCKS_hoptr  = rx_clk clk
+MACROS_hoptr  = fakeregfile_64x64
 CLOCKS_hopoh  = rx_clk clk
 MACROS_hopoh  = fakeregfile_64x64
 CLOCKS_bermon = rx_clk clk
