@@ -104,7 +104,15 @@ def check_unit(config, unit, args):
 
     # Write the job. With two clocks the pulse and crossing guards are off.
     clocks = clock_ports(paths["6_final.sdc"])
-    cells = [lib for lib in config["lib"] if "/fake" not in lib]
+    # Give the macros that the netlist holds their own libraries, so that
+    # eqcheck compares them at their pins as boxes
+    with open(paths["6_final.v"]) as handle:
+        netlist = handle.read()
+    cells = []
+    for lib in config["lib"]:
+        macro = os.path.basename(lib).split(".")[0]
+        if "/fake" not in lib or re.search(rf"^\s*{re.escape(macro)}\s", netlist, re.M):
+            cells.append(lib)
     lines = [
         "input_paths:",
         "  - ['in/ref.v', 'in/ref.v.boxes']",
