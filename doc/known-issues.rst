@@ -118,7 +118,11 @@ Layout
 ``make pnr`` lays out each unit apart on two cores (``NUM_CORES=2``) and
 stops a run after 40 minutes (``PNR_MINUTES``). ``csr``, ``rxfrm`` and
 ``rxline`` pass and ``make equiv`` proves their routed netlists equal to the
-RTL (README, "Measured results"). The units below were not laid out in full.
+RTL (README, "Measured results"). ``hoptr`` and ``ptrgen`` pass too, and
+``make equiv`` proves the routed netlist of ``hoptr`` equal to the RTL with
+its 32 macros compared at their pins. ``ptrgen`` needs about 40 minutes on
+two cores of the shared machine, so it was run with ``PNR_MINUTES=90``.
+The units below were not laid out in full.
 No unit has missed setup or hold timing so far, so no RTL change is asked for.
 
 .. list-table::
@@ -145,14 +149,13 @@ No unit has missed setup or hold timing so far, so no RTL change is asked for.
        detailed routing still had 50,269 violations after iteration 2
        when the run was stopped. Timing was met after global routing (worst
        setup slack +269 ps, worst hold slack +5.2 ps, over both corners).
-   * - ``ptrgen``, ``xc``, ``alarm``, ``txoh``
-     - 239,732; 253,996 with 192 ``fakeram7_256x32``; 284,628 with 17
-       ``fakeregfile_128x64``; 333,775 with 48 ``fakeram7_256x32`` and 2
-       ``fakeregfile_64x64``
+   * - ``xc``, ``txoh``
+     - 253,996 with 192 ``fakeram7_256x32``; 333,775 with 48
+       ``fakeram7_256x32`` and 2 ``fakeregfile_64x64``
      - Not run. Each is three to four times the size of ``es``, which did not
        finish in 40 minutes, while ``rxline`` (40,097 cells) took 7.9
        minutes, so each run would exceed 40 minutes on two cores.
-   * - ``hoptr``, ``hopoh``, ``bermon``
+   * - ``hopoh``, ``bermon``
      - not measured here
      - Not run. Their per-slot tables are being moved to RAM macros, and they
        are laid out after that change. ``syn/pnr/config.mk`` has their clocks
@@ -256,11 +259,13 @@ No top-level run fails.
 Failing netlist checks
 ----------------------
 
-``make netlist-reset`` failed for the netlists of ``alarm`` and ``lo``, which
-were synthesized before the two fixes below. The RTL behind the same ports
-failed the same way before the fixes and passes the check with them
-(``NETLIST_RTL=1``). The two netlists were not synthesized and checked again.
-The check is not part of CI.
+``make netlist-reset`` failed for the netlist of ``lo``, which was
+synthesized before the fix below. The RTL behind the same ports failed the
+same way before the fix and passes the check with it (``NETLIST_RTL=1``).
+That netlist was not synthesized and checked again. The netlist of ``alarm``
+failed the same check until the consequent-action table was cleared at the
+crossing reset, and its netlist synthesized after that fix passes. The check
+is not part of CI.
 
 .. list-table::
    :header-rows: 1
@@ -268,15 +273,10 @@ The check is not part of CI.
 
    * - Unit
      - Case and fix
-   * - ``alarm``
-     - Stimulus: every flop and macro word at X, reset for 16 cycles, then
-       idle inputs with counting frame positions. Seen: all 3,840 bits of
-       ``ca.ca`` X from the release to cycle 205, until the first complete
-       sweep. Consumers take ``ca.ca`` with ``ca.rx_lost``, which is high
-       until then. The consequent-action table is now cleared by the
-       crossing reset.
    * - ``lo``
-     - Stimulus: the same, with ``regs_tx.req`` low throughout. Seen:
+     - Stimulus: every flop and macro word at X, reset for 16 cycles, then
+       idle inputs with counting frame positions, with ``regs_tx.req`` low
+       throughout. Seen:
        ``regs_tx.err`` X to the end of the run while ``regs_tx.ack`` is 0.
        The answer flag is now reset.
 

@@ -1314,11 +1314,9 @@ Results
      - ``make netlist-reset``
    * - ``alarm``
      - Reset from unknown flops
-     - Fail on the netlist synthesized before the consequent-action table
-       was cleared at reset: ``ca.ca`` (3,840 bits) is X from the release of
-       reset to cycle 205. The RTL with that fix passes
-       (``NETLIST_RTL=1``), and its netlist was not checked again (Known
-       issues, "Failing netlist checks").
+     - Pass on the netlist synthesized after the consequent-action table was
+       cleared at the crossing reset. All 5,767 control bits are known from
+       the first cycle after the release of reset to cycle 400.
      - ``make netlist-reset``
    * - ``lo``
      - Reset from unknown flops
@@ -1337,9 +1335,10 @@ Results
    * - ``hoptr``
      - Top-level run with the netlist
      - Pass against the model, without ``aoh_hoptr_chk``,
-       ``aoh_hoptr_lane_chk`` and ``aoh_ptr_fsm_chk``. The run took 118 s
-       (4,271 receive cycles per CPU second on the loaded machine) after a
-       build of about 8 minutes.
+       ``aoh_hoptr_lane_chk`` and ``aoh_ptr_fsm_chk``, on the netlist with
+       its 32 register-file macros. The run took 159 CPU seconds (3,114
+       receive cycles per CPU second), and build and run together took 71
+       minutes of wall time on a machine loaded far past its cores.
      - ``make sim-netlist UNIT=hoptr``
    * - ``hopoh``
      - Top-level run with the netlist
