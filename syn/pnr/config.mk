@@ -63,6 +63,12 @@ MACROS_es     = fakeregfile_64x64
 # At 45% the macro placer narrowed the gaps between the 96 macros to 0.27 um,
 # and detailed routing could not reach their pins without spacing faults
 UTILIZATION_es = 30
+# The macros are placed by script instead, in pairs of columns with a 14 um
+# channel beside every pin edge
+ifeq ($(UNIT),es)
+export MACRO_PLACEMENT_TCL = $(PNR_HOME)/macro_columns.tcl
+export MACRO_CHANNEL       = 14
+endif
 IN_RX_es      = rx_xrst_n in.*
 IN_TX_es      = tx_rst_n tx_xrst_n cfg_tx.* regs.req regs.we regs.addr* regs.wdata* \
                 rd.round* rd.read* rd.poll* rd.quiet* rd.center* rd.adjust* rd.delta*
