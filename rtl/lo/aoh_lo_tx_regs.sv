@@ -30,6 +30,7 @@ module aoh_lo_tx_regs
     R_IDLE,
     R_DECODE,
     R_J2_READ,
+    R_J2_MERGE,
     R_DATA,
     R_ACK
   } reg_state_e;
@@ -137,7 +138,7 @@ module aoh_lo_tx_regs
 
   assign reg_cfg_we = (state == R_DECODE) && acc_we && table_ok && !acc_err;
   assign reg_cfg_re = (state == R_DECODE) && !acc_we && table_ok && !acc_err;
-  assign reg_j2_we = (state == R_DECODE) && acc_we && j2_ok && !acc_err;
+  assign reg_j2_we = (state == R_J2_MERGE);
   assign reg_j2_re = (state == R_J2_READ) && !j2_rd.req;
 
   always_ff @(posedge clk) begin
@@ -166,7 +167,7 @@ module aoh_lo_tx_regs
     end
   end
 
-  // Run the access. A J2 read waits for a cycle without a pipeline read.
+  // Run the access. A J2 access waits for a cycle without a pipeline read.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state    <= R_IDLE;
@@ -180,7 +181,7 @@ module aoh_lo_tx_regs
           end
         end
         R_DECODE: begin
-          if (!acc_we && j2_ok && !acc_err) begin
+          if (j2_ok && !acc_err) begin
             state <= R_J2_READ;
           end else if (reg_cfg_re) begin
             state <= R_DATA;
@@ -191,8 +192,12 @@ module aoh_lo_tx_regs
         end
         R_J2_READ: begin
           if (reg_j2_re) begin
-            state <= R_DATA;
+            state <= acc_we ? R_J2_MERGE : R_DATA;
           end
+        end
+        R_J2_MERGE: begin
+          regs.ack <= 1'b1;
+          state    <= R_IDLE;
         end
         R_DATA: begin
           state <= R_ACK;
@@ -284,30 +289,45 @@ module aoh_lo_tx_regs
     vt_cfg <= pipe_cfg_rdata;
   end
 
-  // Keep the J2 traces in one bank per word, so the sweep clears them in 1,344 cycles
-  logic [TX_J2_INDEX_W-3:0] j2_bank;
+  // Keep the J2 traces in one bank per pair of words, so the sweep clears
+  // them in 1,344 cycles. The RAM has no write mask, so a register write
+  // reads its pair first and writes it back with its own word replaced.
+  localparam int J2_PAIRS = TX_J2_WORDS / 2;
+
+  logic [J2_PAIRS-1:0][1:0][31:0] j2_pair_rdata;
+  logic [TX_J2_INDEX_W-4:0] j2_pair;
+  logic [TX_J2_INDEX_W-4:0] j2_reg_pair;
+  logic [1:0][31:0] j2_merged;
   vt_t j2_raddr;
   logic j2_re;
 
-  assign j2_bank  = j2_rd.req ? j2_rd.index[TX_J2_INDEX_W-1:2] : j2_word;
-  assign j2_raddr = j2_rd.req ? j2_rd.vt : j2_sel;
-  assign j2_re    = j2_rd.req || reg_j2_re;
+  assign j2_rdata    = j2_pair_rdata;
+  assign j2_reg_pair = j2_word[TX_J2_INDEX_W-3:1];
+  assign j2_pair     = j2_rd.req ? j2_rd.index[TX_J2_INDEX_W-1:3] : j2_reg_pair;
+  assign j2_raddr    = j2_rd.req ? j2_rd.vt : j2_sel;
+  assign j2_re       = j2_rd.req || reg_j2_re;
 
-  for (genvar w = 0; w < TX_J2_WORDS; w++) begin : g_j2
+  // Merge the written word into its pair as read
+  always_comb begin
+    j2_merged = j2_pair_rdata[j2_reg_pair];
+    j2_merged[j2_word[0]] = acc_wdata;
+  end
+
+  for (genvar p = 0; p < J2_PAIRS; p++) begin : g_j2
     logic bank_we;
-    assign bank_we = clear_rams || (reg_j2_we && (j2_word == w));
+    assign bank_we = clear_rams || (reg_j2_we && (j2_reg_pair == p));
 
     aoh_ram_1r1w #(
-        .WIDTH(32),
+        .WIDTH(64),
         .DEPTH(VTS)
     ) u_bank (
         .clk  (clk),
-        .re   (j2_re && (j2_bank == w)),
+        .re   (j2_re && (j2_pair == p)),
         .raddr(j2_raddr),
-        .rdata(j2_rdata[w]),
+        .rdata(j2_pair_rdata[p]),
         .we   (bank_we),
         .waddr(clear_rams ? vt_t'(sweep_vt) : j2_sel),
-        .wdata(clear_rams ? '0 : acc_wdata)
+        .wdata(clear_rams ? '0 : j2_merged)
     );
   end
 
