@@ -106,9 +106,13 @@ OUT_TX_alarm  = regs.ack regs.err regs.rdata* ca.ca* ca.rdi_l* ca.rx_lost* ca.pa
 # Low-order processor
 CLOCKS_lo     = rx_clk rx_clk tx_clk tx_clk
 MACROS_lo     = fakeregfile_64x64
-# At 45% the channels between the 520 macros were short of tracks in
-# global routing
-UTILIZATION_lo = 30
+# The 840 macros are placed by script in pairs of columns with a 14 um
+# channel beside every pin edge, which leaves room for 40%
+UTILIZATION_lo = 40
+ifeq ($(UNIT),lo)
+export MACRO_PLACEMENT_TCL = $(PNR_HOME)/macro_columns.tcl
+export MACRO_CHANNEL       = 14
+endif
 IN_RX_lo      = rx_rst_n cfg_rx.* regs.req regs.we regs.addr* regs.wdata* in.* h4.*
 OUT_RX_lo     = regs.ack regs.err regs.rdata* drop.* vt_evt.*
 IN_TX_lo      = tx_rst_n cfg_tx.* regs_tx.req regs_tx.we regs_tx.addr* regs_tx.wdata* add.pre_tag* \

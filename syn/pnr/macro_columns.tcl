@@ -4,7 +4,8 @@
 # second track. The macros are stacked in pairs of columns from the left of
 # the core, back to back with the pins facing out, and a channel of
 # MACRO_CHANNEL um runs beside each pin edge for the wires and the cells that
-# drive them. The tiles of one table stay together in one column where they fit.
+# drive them. Each tile column of a table stays together in one macro column
+# where it fits.
 
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
@@ -26,7 +27,7 @@ proc snap {value origin step} {
   return [expr {$origin + round(($value - $origin) / $step) * $step}]
 }
 
-# Sort the macros by table, then by tile column and tile row
+# Sort the macros by table, tile column and tile row
 set keyed {}
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
@@ -37,6 +38,7 @@ foreach inst [$block getInsts] {
   set plain [string map {\\ {}} $name]
   if {[regexp {^(.*)\.g_row\[([0-9]+)\]\.g_col\[([0-9]+)\]\.[^.]+$} $plain -> table row col]} {
     set key [format "%s|%04d|%04d" $table $col $row]
+    set table [format "%s|%04d" $table $col]
   } else {
     set table $plain
     set key [format "%s|0000|0000" $plain]
@@ -48,7 +50,7 @@ if {[llength $keyed] == 0} {
 }
 set keyed [lsort -dictionary -index 0 $keyed]
 
-# Count the tiles of each table
+# Count the tiles of each tile column
 foreach item $keyed {
   dict incr table_size [lindex $item 1]
 }
@@ -62,8 +64,8 @@ if {$per_column < 1} {
   error "macro_columns: core of [expr {$core_uy - $core_ly}] um is lower than one macro"
 }
 
-# Fill the columns. A table starts a new column when it does not fit in the
-# rest of the present one but fits in an empty one.
+# Fill the columns. A tile column starts a new macro column when it does not
+# fit in the rest of the present one but fits in an empty one.
 set columns {}
 set column {}
 set previous {}
