@@ -104,14 +104,15 @@ def check_unit(config, unit, args):
 
     # Write the job. With two clocks the pulse and crossing guards are off.
     clocks = clock_ports(paths["6_final.sdc"])
-    cells = [lib for lib in config["lib"] if "/fake" not in lib]
+    # The RAM macros' own libraries go in too, or the macros are defined nowhere
+    # (UNCHECKABLE-SETUP); eqcheck then compares them at their pins
     lines = [
         "input_paths:",
         "  - ['in/ref.v', 'in/ref.v.boxes']",
         "  - ['in/net.v', 'in/ref.v.boxes']",
         f"verilog_design1_top: '{job['top']}'",
         f"verilog_design2_top: '{job['top']}'",
-        "liberty_files: [" + ", ".join(f"'{lib}'" for lib in cells) + "]",
+        "liberty_files: [" + ", ".join(f"'{lib}'" for lib in config["lib"]) + "]",
         "mode: replace",
         f"golden_x: {golden_x}",
         "coarse_cells: true",
