@@ -116,9 +116,9 @@ Layout
 ------
 
 ``make pnr`` lays out each unit apart on two cores (``NUM_CORES=2``) and
-stops a run after 40 minutes (``PNR_MINUTES``). ``csr``, ``rxfrm`` and
-``rxline`` pass and ``make equiv`` proves their routed netlists equal to the
-RTL (README, "Measured results"). The units below were not laid out in full.
+stops a run after 40 minutes (``PNR_MINUTES``). ``csr``, ``rxfrm``,
+``rxline`` and ``es`` pass and ``make equiv`` proves their routed netlists
+equal to the RTL (README, "Measured results"). The units below were not laid out in full.
 No unit has missed setup or hold timing so far, so no RTL change is asked for.
 
 .. list-table::
@@ -128,15 +128,6 @@ No unit has missed setup or hold timing so far, so no RTL change is asked for.
    * - Unit
      - Cells after synthesis
      - Result and reason
-   * - ``es``
-     - 76,853, 96 ``fakeregfile_128x64``
-     - Routing does not close. At 45% utilization the run was stopped after 40
-       minutes in detailed routing, with 2,335 violations after iteration 8.
-       At 30% the router stopped after eight rounds with 7,620
-       violations left, and extraction refused the layout, after 30 minutes.
-       Timing was met in both runs after global routing (worst setup slack
-       +16 ps and +176 ps, worst hold slack +0.1 ps and +0.04 ps, over both
-       corners). See the macro gaps below.
    * - ``lo``
      - 67,768, 520 ``fakeregfile_128x64``
      - Stopped after 40 minutes twice. At 45% utilization global routing could
@@ -158,12 +149,14 @@ No unit has missed setup or hold timing so far, so no RTL change is asked for.
        are laid out after that change. ``syn/pnr/config.mk`` has their clocks
        but not yet their macros.
 
-The macro placer packs the register-file macros of ``es`` in columns 0.27 µm
-apart, although ``MACRO_PLACE_HALO`` is 2 µm, and lowering the utilization
-from 45% to 30% did not widen these gaps. In the first run of ``es`` 4,273
-of the 4,778 router violations after iteration 5 were spacing faults on M4
-within 3 µm of a macro, whose pins and blockage are on M4. Macro placement by a script (``MACRO_PLACEMENT_TCL``) with channels
-between the columns is the next step, and it is not started.
+The macro placer packed the register-file macros of ``es`` in columns
+0.27 µm apart, although ``MACRO_PLACE_HALO`` is 2 µm, and 4,273 of the 4,778
+router violations after iteration 5 of an earlier run were M4 spacing faults
+within 3 µm of a macro. The macros of ``es`` and ``lo`` are now placed by
+``syn/pnr/macro_columns.tcl`` with a 14 µm channel beside every pin edge
+(README, "Layout of the units"). In ``es``, one lane's 12 macros to a column,
+global routing ended with 2 tracks of overflow, and the router went from
+6,402 violations after its first iteration to none after its sixth.
 
 ``make pnr UNITS="hopoh bermon" NUM_CORES=2`` closes neither of the two units
 laid out after their RAM move.
@@ -259,8 +252,11 @@ Failing netlist checks
 ``make netlist-reset`` failed for the netlists of ``alarm`` and ``lo``, which
 were synthesized before the two fixes below. The RTL behind the same ports
 failed the same way before the fixes and passes the check with them
-(``NETLIST_RTL=1``). The two netlists were not synthesized and checked again.
-The check is not part of CI.
+(``NETLIST_RTL=1``). The ``alarm`` netlist was not synthesized and checked
+again. The ``lo`` netlist synthesized with the fix passes
+(``make netlist-reset UNITS=lo``, 82 of 115 control bits unknown at the
+start, all known from the first cycle after release), and so does the
+``es`` netlist (97 of 98 bits). The check is not part of CI.
 
 .. list-table::
    :header-rows: 1
@@ -448,13 +444,15 @@ Weaknesses
        reset inputs and hold are timed only after placement, by
        ``make pnr`` with ``syn/pnr/unit.sdc``.
    * - RAM macros of the low-order tables
-     - ``aoh_lo`` keeps its 1,344-entry VT tables in ``fakeregfile_128x64``
-       macros, 11 for every 64 bits of width, so its 520 macros take
-       143,104 µm² of the unit's 150,616 µm². The 16 transmit J2 banks of
-       region 15 are 32 bits wide and fill 176 of them to half their width.
-       Paired into 64-bit words they would take 88, but ``aoh_ram_1r1w``
-       would need the macro's write mask for that. The change is not
-       started.
+     - ``aoh_lo`` keeps its 1,344-entry VT tables in ``fakeregfile_64x64``
+       macros, 21 for every 64 bits of width, so its 840 macros take
+       196,627 µm² of the unit's 201,363 µm² (``make synth``). The
+       transmit J2 words of region 15 are kept in pairs, in 8 banks of
+       64 bits (168 macros instead of 336), and a register write to
+       ``TX_J2`` reads its pair and writes it back with its own word
+       replaced, because ``aoh_ram_1r1w`` has no write mask. The two 8-bit
+       J2 byte tables of the transmit pipeline (``u_j2_even``,
+       ``u_j2_odd``) still fill 42 macros to an eighth of their width.
    * - Synthesis lint warning SV-276
      - Reads of 48-entry tables with a 6-bit round index are reported as able
        to pass the end of the table. The index never exceeds 47.

@@ -121,7 +121,12 @@ prints a table of cells, area, utilization, setup and hold slack at the slow
 selects the units and `NUM_CORES` the threads of each run (2 by default).
 The settings are in `syn/pnr/`: one `config.mk` and one SDC serve every unit,
 and the unit's clocks, port lists, RAM macros and floorplan figures are chosen
-by its name. Both clocks run at 3,215 ps, and every port gets a maximum delay
+by its name. The RAM macros of `es` and `lo` are placed by
+`syn/pnr/macro_columns.tcl` instead of the macro placer. The register file has
+all its signal pins on one long edge, so the script stacks the macros in pairs
+of columns, back to back with the pins facing out, and leaves a channel of
+14 µm (`MACRO_CHANNEL`) beside every pin edge.
+Both clocks run at 3,215 ps, and every port gets a maximum delay
 of a quarter of the period and a minimum of 20 ps (inputs) or 0 ps (outputs).
 Resets are timed like any other input. A unit passes when every net is routed,
 the router reports no DRC violation and no setup or hold slack is negative at
@@ -148,10 +153,10 @@ are pessimistic and speeds are given per CPU second.
 | Per-slot tables at the top level | The M1 to M4 runs of the design review pass against the model: B3 and REI-P of STS-48c and STS-3c groups at 1e-3 (seeds 71 and 72) and every B3 count 0 without errors (seed 73), a map restart with configuration and counts read before and after (`map_restart`), every register's reset value after each reset (`reset_values`, 49,194 values), path records across a PM edge (`pm_straddle`), SNCP on EXC and DEG with `PATH_STATE` and `TCA_SUMMARY` (`sncp_sd_tca`), and PJE reads that meet their update (`pje_read_update`). Seed 73 runs in CI, the others in `make regress` | `make test`, `make regress` |
 | Random runs with cross-connect swaps | Random runs draw two to four bank swaps to other sources with multicast and protect mode, and the model follows the map. Seeds 41 and 42 pass in CI, and 43 to 47 and 101 to 105 passed when run by hand. Seeds 102 to 104 first failed on a fault of the harness's payload trackers (zero bytes of unequipped groups, and a silent jump before a slot settled), which the scenarios `uneq_192c` and `jump_unsettled` of `make regress` now hold | `make test`, `make regress` |
 | Line and branch coverage | 95.8% of the lines and 95.2% of the branches of the RTL, and every unit at 90% or more except `lo` (87.1% of lines, 85.5% of branches), whose run lost nine tests that fail in the Verilator build only (`doc/known-issues.rst`). `es` reaches 98.5% and 94.4% and `ptrgen` 100% and 97.8% now that the esgen testbench is in the run. Of the 69 cover points of the test plan, 29 were hit and 40 missed, mostly top-level and VT points, which need the scenario runs and the failing lo tests. One full run on the tree after the per-slot RAM move and before the elastic store and reset crossing fixes, not in CI | `make coverage` |
-| Layout of the units | `csr`, `rxfrm` and `rxline` pass at both corners with no router DRC violation and no unrouted net: 15,923, 17,074 and 46,795 cells after layout, 1,980, 2,084 and 7,019 µm² at 36%, 51% and 50% utilization. Worst setup slack at WC +1,238, +1,575 and +1,542 ps, at BC +1,424, +2,031 and +1,999 ps; worst hold slack at WC +56.5, +56.0 and +65.9 ps, at BC +22.7, +20.2 and +29.5 ps. 1.5, 1.4 and 7.9 minutes on two cores of the shared machine (2.6 and 2.7 for `csr` and `rxfrm` under a heavier load). Routing of `es` and `lo` does not close, and the larger units were not run (`doc/known-issues.rst`) | `make pnr` |
-| Equivalence of the routed unit netlists | the routed netlists of `csr`, `rxfrm` and `rxline` are proved equal to their RTL, each in under 1.5 minutes with its synthesis | `make equiv` |
+| Layout of the units | `csr`, `rxfrm` and `rxline` pass at both corners with no router DRC violation and no unrouted net: 15,923, 17,074 and 46,795 cells after layout, 1,980, 2,084 and 7,019 µm² at 36%, 51% and 50% utilization. Worst setup slack at WC +1,238, +1,575 and +1,542 ps, at BC +1,424, +2,031 and +1,999 ps; worst hold slack at WC +56.5, +56.0 and +65.9 ps, at BC +22.7, +20.2 and +29.5 ps. 1.5, 1.4 and 7.9 minutes on two cores of the shared machine (2.6 and 2.7 for `csr` and `rxfrm` under a heavier load). `es` passes with its 192 macros placed in channelled columns: 112,500 cells and macros after layout, 59,170 µm² at 32% utilization, worst setup slack +906.4 ps at WC and +1,656.2 ps at BC, worst hold slack +9.0 ps at WC and +12.6 ps at BC, no router DRC violation and no unrouted net, in 15.4 minutes. Routing of `lo` does not close, and the larger units were not run (`doc/known-issues.rst`) | `make pnr` |
+| Equivalence of the routed unit netlists | the routed netlists of `csr`, `rxfrm` and `rxline` are proved equal to their RTL, each in under 1.5 minutes with its synthesis. The routed netlist of `es` is proved equal to its RTL with its 192 macros compared at their pins, in 5.8 minutes | `make equiv` |
 | Synthesis of the whole block | Synthesized as one design: 1,637,498 cells, 410,288 flops, 1,165 macros (8.95 Mbit), 552,020 µm², in 14.4 minutes on two threads. The layout estimate meets the clock with 0 ps to spare (one figure for the design, on `tx_clk`), and the slack before repair is −10,763 ps on `rx_clk` (`aoh_hopoh`) and −5,337 ps on `tx_clk` (`aoh_es`). The sum of the units is 1,645,108 cells, 410,965 flops, 1,165 macros and 553,370 µm², with +20 ps (`rx_clk`) and +4 ps (`tx_clk`) by the layout estimate. The synthesis before the per-slot RAM move gave 2,550,489 cells and 701,702 flops as the sum of the units | `make synth-block` |
-| Synthesis of `aoh_lo` | 67,481 cells, 10,399 flops, 520 macros (4.26 Mbit), 150,609 µm². Worst setup slack by the layout estimate +46 ps. Before repair −5,289 ps on `rx_clk` and −644 ps on `tx_clk` | `make synth` |
+| Synthesis of `aoh_lo` | 80,436 cells, 10,387 flops, 840 `fakeregfile_64x64` macros (3.44 Mbit), 201,363 µm². Worst setup slack by the layout estimate +50 ps. Before repair −7,286 ps on `rx_clk` and −3,781 ps on `tx_clk` | `make synth` |
 | Per-slot state in RAM | `aoh_hoptr` 354,188 → 64,862 cells, 100,353 → 14,826 flops, 0 → 32 macros, 50,930 → 15,755 µm², +19 → +36 ps by the layout estimate. `aoh_hopoh` 449,257 → 115,002 cells, 135,203 → 27,278 flops, 102 → 150 macros, 93,565 → 54,038 µm², +39 → +22 ps. `aoh_bermon` 434,612 → 141,858 cells, 121,275 → 23,973 flops, 76 → 108 macros, 81,149 → 43,392 µm², +16 → +20 ps. Each run synthesized the one unit before and after its move; the unit tests of the three units pass in the default and the macro build | `make synth UNITS=UNIT`, `make test-units-macros` |
 | Formal proofs | `afifo` (lost, duplicated or reordered words, overrun, leaving bound) in full and under resets of either side through the reset crossing (no word of an earlier reset read) to 40 steps, `ptr_fsm` (LOP from alternating AIS and normal pointers, NDF after a justification) and `rst_xing` (other half at rest since the last reset before either half is released, 2- and 3-edge bounds, up to three edges of one clock between edges of the other) in full, `csr` (one response per access within 32 cycles, SLVERR in receive reset, no late answer taken) to 80 cycles on one clock, every cover reached: 16 passed, 0 failed in 330.4 CPU s with the `es` and `xc` sets | `make formal` |
 | Mutants | 30 rows in `dv/mutants/mutants.tsv`. The per-slot RAM move removed the lines of rows 6, 8, 10, 12 and 26, and rows 32 to 36 were drawn in their place with the table's draw. Each row is killed by the unit test its row names, or is row 22, proved equivalent by its eqy proof, or row 3, waived with its reason. Row 36 survived every hoptr test and is killed by the new test `hoptr/h1_in_sweep/1` | `make mutants`, `make test` in `bash .ci/run` |
