@@ -107,11 +107,17 @@ OUT_TX_alarm  = regs.ack regs.err regs.rdata* ca.ca* ca.rdi_l* ca.rx_lost* ca.pa
 CLOCKS_lo     = rx_clk rx_clk tx_clk tx_clk
 MACROS_lo     = fakeregfile_64x64
 # The 840 macros are placed by script in pairs of columns with a 14 um
-# channel beside every pin edge, which leaves room for 40%
-UTILIZATION_lo = 40
+# channel beside every pin edge. At 40% and without streets global routing
+# stalled at about 11,000 tracks of overflow, because only M6 crosses the
+# macro block. The columns get two 30 um streets across them, the die is made
+# larger, and global routing takes 35% of the tracks off instead of 50%.
+UTILIZATION_lo = 30
 ifeq ($(UNIT),lo)
-export MACRO_PLACEMENT_TCL = $(PNR_HOME)/macro_columns.tcl
-export MACRO_CHANNEL       = 14
+export MACRO_PLACEMENT_TCL      = $(PNR_HOME)/macro_columns.tcl
+export MACRO_CHANNEL            = 14
+export MACRO_STREET_EVERY       = 7
+export MACRO_STREET             = 30
+export ROUTING_LAYER_ADJUSTMENT = 0.35
 endif
 IN_RX_lo      = rx_rst_n cfg_rx.* regs.req regs.we regs.addr* regs.wdata* in.* h4.*
 OUT_RX_lo     = regs.ack regs.err regs.rdata* drop.* vt_evt.*

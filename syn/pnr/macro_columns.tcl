@@ -5,7 +5,9 @@
 # the core, back to back with the pins facing out, and a channel of
 # MACRO_CHANNEL um runs beside each pin edge for the wires and the cells that
 # drive them. Each tile column of a table stays together in one macro column
-# where it fits.
+# where it fits. MACRO_STREET_EVERY and MACRO_STREET, where set, open a street
+# of MACRO_STREET um across all columns after every so many macros, because
+# over the macros only M5 to M7 are free and M6 alone runs across them.
 
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
@@ -59,7 +61,30 @@ set master [lindex $keyed 0 3]
 set macro_w [expr {[$master getWidth] / double($dbu)}]
 set macro_h [expr {[$master getHeight] / double($dbu)}]
 set pitch_y [expr {ceil(($macro_h + $stack_gap) / $row_h) * $row_h}]
-set per_column [expr {int(($core_uy - $core_ly - $channel) / $pitch_y)}]
+set street_every 0
+set street_h 0.0
+if {[info exists ::env(MACRO_STREET_EVERY)] && $::env(MACRO_STREET_EVERY) > 0} {
+  set street_every $::env(MACRO_STREET_EVERY)
+  set street_h [expr {ceil($::env(MACRO_STREET) / $row_h) * $row_h}]
+}
+
+# Give the offset of the macro at a place in its column, and a column's height
+proc stack_offset {place} {
+  set offset [expr {$place * $::pitch_y}]
+  if {$::street_every > 0} {
+    set offset [expr {$offset + ($place / $::street_every) * $::street_h}]
+  }
+  return $offset
+}
+
+proc stack_height {count} {
+  return [expr {[stack_offset [expr {$count - 1}]] + $::macro_h}]
+}
+
+set per_column 0
+while {[stack_height [expr {$per_column + 1}]] <= $core_uy - $core_ly - $channel} {
+  incr per_column
+}
 if {$per_column < 1} {
   error "macro_columns: core of [expr {$core_uy - $core_ly}] um is lower than one macro"
 }
@@ -93,7 +118,7 @@ set tallest 0
 foreach column $columns {
   set tallest [expr {max($tallest, [llength $column])}]
 }
-set stack_h [expr {($tallest - 1) * $pitch_y + $macro_h}]
+set stack_h [stack_height $tallest]
 set base_y [snap [expr {$core_ly + ($core_uy - $core_ly - $stack_h) / 2.0}] $core_ly $row_h]
 
 # Place the columns, the even ones facing left and the odd ones mirrored to face right
@@ -111,10 +136,11 @@ foreach column $columns {
   }
   set x [snap $x $core_lx $site_w]
   set right_edge [expr {max($right_edge, $x + $macro_w)}]
-  set y $base_y
+  set place 0
   foreach name $column {
+    set y [expr {$base_y + [stack_offset $place]}]
     place_macro -macro_name $name -location [list $x $y] -orientation $orient
-    set y [expr {$y + $pitch_y}]
+    incr place
   }
   incr index
 }
