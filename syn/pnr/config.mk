@@ -64,6 +64,12 @@ MACROS_es     = fakeregfile_64x64
 # At 45% the macro placer narrowed the gaps between the 96 macros to 0.27 um,
 # and detailed routing could not reach their pins without spacing faults
 UTILIZATION_es = 30
+# The macros are placed by script instead, in pairs of columns with a 14 um
+# channel beside every pin edge
+ifeq ($(UNIT),es)
+export MACRO_PLACEMENT_TCL = $(PNR_HOME)/macro_columns.tcl
+export MACRO_CHANNEL       = 14
+endif
 IN_RX_es      = rx_xrst_n in.*
 IN_TX_es      = tx_rst_n tx_xrst_n cfg_tx.* regs.req regs.we regs.addr* regs.wdata* \
                 rd.round* rd.read* rd.poll* rd.quiet* rd.center* rd.adjust* rd.delta*
@@ -101,9 +107,19 @@ OUT_TX_alarm  = regs.ack regs.err regs.rdata* ca.ca* ca.rdi_l* ca.rx_lost* ca.pa
 # Low-order processor
 CLOCKS_lo     = rx_clk rx_clk tx_clk tx_clk
 MACROS_lo     = fakeregfile_64x64
-# At 45% the channels between the 520 macros were short of tracks in
-# global routing
+# The 840 macros are placed by script in pairs of columns with a 14 um
+# channel beside every pin edge. At 40% and without streets global routing
+# stalled at about 11,000 tracks of overflow, because only M6 crosses the
+# macro block. The columns get two 30 um streets across them, the die is made
+# larger, and global routing takes 35% of the tracks off instead of 50%.
 UTILIZATION_lo = 30
+ifeq ($(UNIT),lo)
+export MACRO_PLACEMENT_TCL      = $(PNR_HOME)/macro_columns.tcl
+export MACRO_CHANNEL            = 14
+export MACRO_STREET_EVERY       = 7
+export MACRO_STREET             = 30
+export ROUTING_LAYER_ADJUSTMENT = 0.35
+endif
 IN_RX_lo      = rx_rst_n cfg_rx.* regs.req regs.we regs.addr* regs.wdata* in.* h4.*
 OUT_RX_lo     = regs.ack regs.err regs.rdata* drop.* vt_evt.*
 IN_TX_lo      = tx_rst_n cfg_tx.* regs_tx.req regs_tx.we regs_tx.addr* regs_tx.wdata* add.pre_tag* \
