@@ -56,6 +56,10 @@ CLOCKS_txoh   = tx_clk clk
 MACROS_txoh   = fakeram7_256x32 fakeregfile_64x64
 CLOCKS_xc     = tx_clk clk
 MACROS_xc     = fakeram7_256x32
+# The 192 RAM macros stand in rows of column pairs with open channels between
+# them, on a die about 500 um wide
+UTILIZATION_xc = 40
+PLACEMENT_xc   = $(PNR_HOME)/macro_columns.tcl
 
 # Elastic stores
 CLOCKS_es     = rx_clk rx_clk tx_clk tx_clk
@@ -118,6 +122,7 @@ export PNR_INPUTS_tx_clk  = $(IN_TX_$(UNIT))
 export PNR_OUTPUTS_tx_clk = $(OUT_TX_$(UNIT))
 export PNR_BOTH_CLOCK_INPUTS = $(BOTH_$(UNIT))
 export PNR_ASYNC_INPUTS = $(ASYNC_$(UNIT))
+export MACRO_PLACEMENT_TCL = $(PLACEMENT_$(UNIT))
 
 ifneq ($(MACROS_$(UNIT)),)
 export ADDITIONAL_LEFS = $(foreach macro,$(MACROS_$(UNIT)),$(PLATFORM_DIR)/lef/$(macro).lef)
