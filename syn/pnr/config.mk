@@ -54,12 +54,16 @@ UTILIZATION_bermon = 30
 CLOCKS_ptrgen = tx_clk clk
 CLOCKS_txoh   = tx_clk clk
 MACROS_txoh   = fakeram7_256x32 fakeregfile_64x64
+PLACEMENT_txoh = $(PNR_HOME)/macro_columns.tcl
 CLOCKS_xc     = tx_clk clk
 MACROS_xc     = fakeram7_256x32
 # The 192 RAM macros stand in rows of column pairs with open channels between
 # them, on a die about 500 um wide
 UTILIZATION_xc = 40
 PLACEMENT_xc   = $(PNR_HOME)/macro_columns.tcl
+PINS_xc        = $(PNR_HOME)/xc_pins.tcl
+# Spread the cells over the channels
+DENSITY_xc     = 0.50
 
 # Elastic stores
 CLOCKS_es     = rx_clk rx_clk tx_clk tx_clk
@@ -123,6 +127,7 @@ export PNR_OUTPUTS_tx_clk = $(OUT_TX_$(UNIT))
 export PNR_BOTH_CLOCK_INPUTS = $(BOTH_$(UNIT))
 export PNR_ASYNC_INPUTS = $(ASYNC_$(UNIT))
 export MACRO_PLACEMENT_TCL = $(PLACEMENT_$(UNIT))
+export IO_CONSTRAINTS = $(PINS_$(UNIT))
 
 ifneq ($(MACROS_$(UNIT)),)
 export ADDITIONAL_LEFS = $(foreach macro,$(MACROS_$(UNIT)),$(PLATFORM_DIR)/lef/$(macro).lef)
