@@ -55,8 +55,18 @@ UTILIZATION_bermon = 30
 CLOCKS_ptrgen = tx_clk clk
 CLOCKS_txoh   = tx_clk clk
 MACROS_txoh   = fakeram7_256x32 fakeregfile_64x64
+PLACEMENT_txoh = $(PNR_HOME)/macro_columns.tcl
+ARRANGE_txoh   = grid
 CLOCKS_xc     = tx_clk clk
 MACROS_xc     = fakeram7_256x32
+# The 192 RAM macros stand in rows of column pairs with open channels between
+# them, on a die about 500 um wide
+UTILIZATION_xc = 40
+PLACEMENT_xc   = $(PNR_HOME)/macro_columns.tcl
+ARRANGE_xc     = grid
+PINS_xc        = $(PNR_HOME)/xc_pins.tcl
+# Spread the cells over the channels
+DENSITY_xc     = 0.50
 
 # Elastic stores
 CLOCKS_es     = rx_clk rx_clk tx_clk tx_clk
@@ -66,10 +76,7 @@ MACROS_es     = fakeregfile_64x64
 UTILIZATION_es = 30
 # The macros are placed by script instead, in pairs of columns with a 14 um
 # channel beside every pin edge
-ifeq ($(UNIT),es)
-export MACRO_PLACEMENT_TCL = $(PNR_HOME)/macro_columns.tcl
-export MACRO_CHANNEL       = 14
-endif
+PLACEMENT_es  = $(PNR_HOME)/macro_columns.tcl
 IN_RX_es      = rx_xrst_n in.*
 IN_TX_es      = tx_rst_n tx_xrst_n cfg_tx.* regs.req regs.we regs.addr* regs.wdata* \
                 rd.round* rd.read* rd.poll* rd.quiet* rd.center* rd.adjust* rd.delta*
@@ -112,14 +119,11 @@ MACROS_lo     = fakeregfile_64x64
 # stalled at about 11,000 tracks of overflow, because only M6 crosses the
 # macro block. The columns get two 30 um streets across them, the die is made
 # larger, and global routing takes 35% of the tracks off instead of 50%.
-UTILIZATION_lo = 30
-ifeq ($(UNIT),lo)
-export MACRO_PLACEMENT_TCL      = $(PNR_HOME)/macro_columns.tcl
-export MACRO_CHANNEL            = 14
-export MACRO_STREET_EVERY       = 7
-export MACRO_STREET             = 30
-export ROUTING_LAYER_ADJUSTMENT = 0.35
-endif
+UTILIZATION_lo  = 30
+PLACEMENT_lo    = $(PNR_HOME)/macro_columns.tcl
+STREET_EVERY_lo = 7
+STREET_lo       = 30
+LAYER_ADJUST_lo = 0.35
 IN_RX_lo      = rx_rst_n cfg_rx.* regs.req regs.we regs.addr* regs.wdata* in.* h4.*
 OUT_RX_lo     = regs.ack regs.err regs.rdata* drop.* vt_evt.*
 IN_TX_lo      = tx_rst_n cfg_tx.* regs_tx.req regs_tx.we regs_tx.addr* regs_tx.wdata* add.pre_tag* \
@@ -135,6 +139,18 @@ export PNR_INPUTS_tx_clk  = $(IN_TX_$(UNIT))
 export PNR_OUTPUTS_tx_clk = $(OUT_TX_$(UNIT))
 export PNR_BOTH_CLOCK_INPUTS = $(BOTH_$(UNIT))
 export PNR_ASYNC_INPUTS = $(ASYNC_$(UNIT))
+export IO_CONSTRAINTS = $(PINS_$(UNIT))
+
+# Macros placed in channelled columns by script (macro_columns.tcl), packed
+# from the left of the core or spread over it in a grid
+export MACRO_PLACEMENT_TCL = $(PLACEMENT_$(UNIT))
+export MACRO_ARRANGE       = $(or $(ARRANGE_$(UNIT)),pack)
+export MACRO_CHANNEL       = $(or $(CHANNEL_$(UNIT)),14)
+export MACRO_STREET_EVERY  = $(or $(STREET_EVERY_$(UNIT)),0)
+export MACRO_STREET        = $(or $(STREET_$(UNIT)),0)
+ifneq ($(LAYER_ADJUST_$(UNIT)),)
+export ROUTING_LAYER_ADJUSTMENT = $(LAYER_ADJUST_$(UNIT))
+endif
 
 ifneq ($(MACROS_$(UNIT)),)
 export ADDITIONAL_LEFS = $(foreach macro,$(MACROS_$(UNIT)),$(PLATFORM_DIR)/lef/$(macro).lef)
