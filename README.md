@@ -112,20 +112,24 @@ lists, the scenario files, the random runs and the test pool.
 
 ## Layout of the units
 
-The block is about 2.6 million cells after synthesis, too large to place and
-route as one design on a shared machine, so it is laid out unit by unit.
-`make pnr` takes the synthesis netlist of each unit through the stock
+The block is about 1.6 million cells and 1,165 RAM macros after synthesis
+(`make synth-block`), too large to place and route as one design on a shared
+machine, so it is laid out unit by unit, as the requirements allow past 40,000
+cells. `make pnr` takes the synthesis netlist of each unit through the stock
 OpenROAD flow for ASAP7, each in its own folder `build/pnr/<unit>/`, and
 prints a table of cells, area, utilization, setup and hold slack at the slow
 (WC) and fast (BC) corners, router DRC count and unrouted nets. `UNITS`
 selects the units and `NUM_CORES` the threads of each run (2 by default).
 The settings are in `syn/pnr/`: one `config.mk` and one SDC serve every unit,
 and the unit's clocks, port lists, RAM macros and floorplan figures are chosen
-by its name. The RAM macros of `es` and `lo` are placed by
-`syn/pnr/macro_columns.tcl` instead of the macro placer. The register file has
-all its signal pins on one long edge, so the script stacks the macros in pairs
-of columns, back to back with the pins facing out, and leaves a channel of
-14 µm (`MACRO_CHANNEL`) beside every pin edge.
+by its name. The RAM macros have all their signal pins on one long edge, and
+the macro placer packed them 0.27 µm apart, where the router could not reach
+the pins. The macros of `es`, `lo`, `xc` and `txoh` are therefore placed by
+`syn/pnr/macro_columns.tcl`, which stacks them in pairs of columns, back to
+back with the pins facing out, with a channel of at least 14 µm
+(`MACRO_CHANNEL`) beside every pin edge. For `es` and `lo` the pairs are
+packed from the left of the core, and for `xc` and `txoh` they are spread over
+the core in a grid. The other units with macros use the macro placer.
 Both clocks run at 3,215 ps, and every port gets a maximum delay
 of a quarter of the period and a minimum of 20 ps (inputs) or 0 ps (outputs).
 Resets are timed like any other input. A unit passes when every net is routed,
