@@ -145,7 +145,7 @@ void PortModel::reset() {
   bad_frames_ = 0;
   oof_frames_ = 0;
   if_frames_ = 0;
-  unsynced_bytes_ = 0;
+  free_check_word_ = -1;
   candidate_hits_ = 0;
   b1_valid_ = false;
   ais_l_ = false;
@@ -158,7 +158,12 @@ void PortModel::reset() {
   for (int p = 0; p < n_; p++) sink_->resync(slot_[p]);
 }
 
-void PortModel::idle(int count) { stream_bytes_ += count; }
+// The line word after the last one in reset is word 0 of the free timing, and the
+// harness hands that word to the model as idle
+void PortModel::idle(int count) {
+  stream_bytes_ += count;
+  free_origin_word_ = stream_bytes_ / (n_ / aoh::kRounds) - 1;
+}
 
 void PortModel::push(const uint8_t* bytes, int count, bool los, uint64_t cycle) {
   los_ = los;
@@ -180,8 +185,18 @@ void PortModel::byte(uint8_t raw) {
   stream_bytes_++;
   shift_ = (shift_ << 8) | raw;
 
-  // Keep the check word cadence before the first alignment
-  if (!synced_ && ++unsynced_bytes_ % frame_length_ == 0) lof_tick();
+  // Count the check words of the timing that runs from reset until the first alignment.
+  // Its word at row 0, column 1 is formed from line word 46 after the release, because
+  // the aligner takes each word two cycles after the line.
+  if (!synced_ && word_byte_ == 0) {
+    const int word_bytes = n_ / aoh::kRounds;
+    const uint64_t word = (stream_bytes_ - 1) / word_bytes;
+    const uint64_t frame_words = frame_length_ / word_bytes;
+    if ((word - free_origin_word_) % frame_words == aoh::kRounds - 2) {
+      free_check_word_ = static_cast<int64_t>(word);
+      lof_tick();
+    }
+  }
   hold_ = oof_ || los_ || lof_;
 
   if (synced_) {
@@ -252,7 +267,11 @@ void PortModel::start_alignment(uint64_t a2_end) {
   const int check = rules_.frame_check_bytes;
   const int search = rules_.frame_search_bytes;
   const bool same = synced_ && row_ == 0 && column_ == 1 && interleave_ == search - 1;
-  if (!same) lof_tick();
+
+  // Count a check word of the free timing once when the confirming word replaces it
+  const auto first_a2_word = static_cast<int64_t>((a2_end - (search - 1)) / (n_ / aoh::kRounds));
+  const bool counted = !synced_ && free_check_word_ >= first_a2_word;
+  if (!same && !counted) lof_tick();
   if (!same) {
     realignments_++;
     b1_valid_ = false;

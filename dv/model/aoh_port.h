@@ -249,7 +249,8 @@ class PortModel {
   int bad_frames_ = 0;
   int oof_frames_ = 0;
   int if_frames_ = 0;
-  uint64_t unsynced_bytes_ = 0;
+  uint64_t free_origin_word_ = 0;
+  int64_t free_check_word_ = -1;
   uint64_t shift_ = 0;
   uint64_t pattern_ = 0;
   uint64_t pattern_mask_ = 0;
