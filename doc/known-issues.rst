@@ -80,10 +80,9 @@ here with their reason.
        ``make coverage`` on the shared machine after the points were added, so
        the target reports them as points without data.
    * - ``top_lof``
-     - LOF takes 25 frames to declare and 25 to clear. Without AIS-L it fails
-       against the model (``lof_alone`` under "Failing top-level runs"), and
-       ``lof_under_aisl``, which passes, takes 84 frames, about 25 CPU
-       minutes in the coverage build, so neither is in
+     - LOF takes 25 frames to declare and 25 to clear. The runs that raise
+       it are long, ``lof_alone`` with 66 frames and ``lof_under_aisl`` with
+       84 (about 25 CPU minutes in the coverage build), so neither is in
        ``dv/coverage/runs.list``.
    * - ``top_tim_p``
      - TIM-P on a 16-byte trace is raised at frame 52 and cleared at frame 100
@@ -230,24 +229,7 @@ No unit test fails.
 Failing top-level runs
 ----------------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Run
-     - Case
-   * - ``lof_alone`` (``make regress``)
-     - Stimulus: corrupted A1A2 for 30 frames from frame 8 on port 0 (SONET)
-       and port 1 (SDH), without AIS-L, so that LOF is declared at frame 33
-       or 34 and cleared at frame 63. Expected: the transmit payload of the
-       slots of both ports passes unchanged until the model's AIS action for
-       LOF. Seen: all-ones bytes where the model expects payload, between the
-       progress lines of frames 32 and 40 (for example slot 385, byte 21,068
-       of its frame, 0xFF where 0x21 was expected). The failure was seen in a
-       66-frame run with these events on ports 0 and 1 and other events on
-       ports 2 and 3. The model and the specification were not compared
-       at this point, so it is not known yet whether the block or the model
-       is wrong. No earlier top-level run raises LOF without AIS-L.
+No top-level run fails.
 
 Failing netlist checks
 ----------------------

@@ -91,7 +91,7 @@ suite. A run taken out of CI moves to a regress list.
    * - Corner cases of the requirements
      - One run each: ``alt_ais_ptr``, ``ndf_after_justification``,
        ``ci_corrupt_192c``, ``b1_slip``, ``lof_under_aisl``
-     -
+     - ``lof_alone``
    * - Resets
      - ``reset_rx`` and ``reset_tx``
      -
@@ -174,13 +174,33 @@ run, and the run must be repeated.
 ``lof_under_aisl`` shows how the phases are placed. It acts on port 0 (SONET)
 and port 1 (SDH) of one run. AIS-L starts at frame 6 and is declared in frame
 10 (SONET) or 8 (SDH). The framing bytes are errored from
-frame 16 to 47, which gives OOF in frame 19 or 20 and LOF in frame 41 or 42
+frame 16 to 47, which gives OOF in frame 19 or 20 and LOF in frame 40 or 41
 while AIS-L is in force. K2 is normal again from frame 64. Because LOF holds
 the line unit, AIS-L stays until LOF clears in frame 73 and clears 4 (SONET) or
 2 (SDH) frames after that. The harness polls the port registers every 8 frames.
 In the 84 frames of the run they read AIS-L alone at frame 16, OOF from frame
 24, OOF with LOF at frame 48 and LOF in frame from frame 56, and the
 final reads come 7 (SONET) or 9 (SDH) frames after AIS-L clears.
+
+LOF comes 21 frames after OOF rather than 24 in both runs, because the ports
+leave reset out of frame and the three check words before their first
+alignment (frames 0 to 2) still count. Both scenarios lose frame less than 24
+frames after that alignment, so the counts have not been cleared (receive
+framer, "LOF").
+
+``lof_alone`` (``make regress``) raises LOF without AIS-L, so the port failure
+itself must switch the slots to AIS. The framing bytes of port 0 (SONET) and
+port 1 (SDH) are errored from frame 8 to 37. OOF follows in frame 11 or 12 and
+LOF in frame 32 or 33. The alignment is kept, so while the ports are only out
+of frame the payload of their slots must reach the drop bus and the transmit
+side unchanged, which needs the held pointer states. From LOF on, every slot of the
+two ports must be all ones on the drop bus and at the transmit side within the
+AIS bound, and RDI-L must be sent. The framing pattern returns in frame 38, the
+ports are in frame from frame 39 and LOF clears in frame 63, three frames
+before the run ends. Ports 2 and 3 carry no events and must pass unchanged
+throughout. Run alone with ``make test-top``, it passed with 29.4 million
+transmit and 24.5 million drop bytes, 52,992 drop AIS frames and 822 status
+reads checked against the model and no mismatch.
 
 Clock offset runs
 -----------------

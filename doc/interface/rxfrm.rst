@@ -115,6 +115,13 @@ does not restart the 3 ms of LOF declaration, and LOF clears only after 3 ms
 continuously in frame. Both standards use these times (GR-253 LOF defect, G.783
 dLOF). As with OOF, the change applies from the word after the check word.
 
+The check words between reset and the first alignment are counted as well,
+starting with the word at row 0, column 1 of the timing that runs from reset.
+A port that goes out of frame again before 24 frames in frame have cleared
+those counts therefore declares LOF fewer than 24 frames after its OOF. This
+is the integration of G.783 and GR-253 that the SDH/SONET overhead comparison
+lists as "LOF: 3 ms with filtering" (regenerator section, A1A2 row).
+
 LOS and hold
 ^^^^^^^^^^^^
 

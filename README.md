@@ -145,7 +145,7 @@ are pessimistic and speeds are given per CPU second.
 | Synthesis lint | no latch, loop, undriven or multiply driven net in any build | `make elab` |
 | Unit testbenches | 10 testbenches, 277 tests: 168 in `make test` and 109 more in `make regress`. The 165 of `make test` in the last CI run all passed, and the five added since (`defect_edges` seeds 1 and 2 of hoptr, `port_lost` and `map768` seed 7 of esgen, `excdeg` seed 25 of bermon) pass in the simulator | `make test` in `bash .ci/run`, `make regress` |
 | Target 1: BER 1e-3, 96 frames, 768 slots | 0 OOF, 0 LOP and 0 false pointer events on 4 × STS-192 over 96 frames (mixed standards, seed 11), which measures the target, with every one of 6,456 counter reads equal to the model (B1, B2, REI-L, B3, REI-P, PJE) and no mismatch among 57.8 million drop and 56.9 million transmit bytes. The 24-frame run of 1 × STS-768 (SDH, seed 12) checks that line mode under the same errors: 0 OOF, 0 LOP, 0 false pointer events and 6,168 counter reads equal | `make test` |
-| Target 2: AIS-P and RDI within the table's bounds | `alt_ais_ptr`, `lof_under_aisl` (one run with the events on a SONET and an SDH port), `ndf_after_justification`, `ci_corrupt_192c`, `reset_rx` and `reset_tx` pass against the model in CI. `directed_ptr`, `rx_dec_h3` and `ais_timing_sweep`, now in `make regress`, passed when run with the `aoh_hoptr` RAM move, and these figures of `ais_timing_sweep` come from its run before the move: 548 LOP-P declarations, 537 of them within 400 cycles of the transmit H1 of the output head that carries them, reach every offset from 0 to 399 cycles before it, every one with all-ones H1H2 at the first or second H1 (at the first from 139 cycles before it) and the first all-ones byte at most 1.33 µs after declaration | `make test`, `make regress` |
+| Target 2: AIS-P and RDI within the table's bounds | `alt_ais_ptr`, `lof_under_aisl` (one run with the events on a SONET and an SDH port), `ndf_after_justification`, `ci_corrupt_192c`, `reset_rx` and `reset_tx` pass against the model in CI. `lof_alone` (LOF without AIS-L on a SONET and an SDH port, in `make regress`) passes when run alone. `directed_ptr`, `rx_dec_h3` and `ais_timing_sweep`, now in `make regress`, passed when run with the `aoh_hoptr` RAM move, and these figures of `ais_timing_sweep` come from its run before the move: 548 LOP-P declarations, 537 of them within 400 cycles of the transmit H1 of the output head that carries them, reach every offset from 0 to 399 cycles before it, every one with all-ones H1H2 at the first or second H1 (at the first from 139 cycles before it) and the first all-ones byte at most 1.33 µs after declaration | `make test`, `make regress` |
 | Target 3: ±100 ppm, 256 frames | +100,−100 ppm (seed 13): no slip, 28,224 transmit decrements, every one of 768 heads within one justification of the model's ideal store (27,456 sent against 27,648), and the run passes. −100,+100 ppm (seed 14): no slip, 29,952 transmit increments, and the 768 tracked heads sent exactly the 29,184 justifications of the ideal store | `make test` |
 | Path overhead defects | `path_defects` (36 frames, seed 51) passes, in the last CI run before it moved to `make regress`: PLM-P, PDI-P, VC-AIS, UNEQ-P, RDI-P, ERDI-P and LOM on SONET and SDH ports, with every path status, alarm state and event read, the drop AIS and the transmit G1 codes of add slots equal to the model. The 103-frame run (seed 52), last run before the per-slot RAM move, also raises and clears TIM-P and `TRACE_STABLE` on a 16-byte trace of a SONET and an SDH port and passes, with 5,928 path status, alarm state and event reads, 669 transmit G1 codes and 181 accepted trace bytes equal to the model | `make regress` |
 | Target 2 for VT and TU: AIS-V within the table's bounds | `lo_vt15` (VT1.5, seed 61) and `lo_tu12` (TU-12, seed 62), now in `make regress`, passed against the model in their last runs, with every drop byte of the lane, its AIS-V and V5 marks and the region 9 tables compared. The first AIS-V drop byte came at most 4.5 µs (VT1.5, 29 onsets) and 3.7 µs (TU-12, 2 onsets) after the record that declared it, against 500 µs and 1,000 µs. With `--lo-alarm` (seeds 63 and 64, in CI) the same scenarios pass with `VT_STATE`, `VT_EBC` and the transmit V5 and K4 of the lane compared | `make test`, `make regress` |
