@@ -264,6 +264,13 @@ Weaknesses
 
    * - Weakness
      - Reason
+   * - Start-up LOF count of the model
+     - Before the first alignment the model places the framer's check words
+       on line word 46 after the release of reset, which follows the aligner's
+       two-cycle input delay and the harness's reset timing, and it counts a
+       confirming word that falls on such a check word once. No run has put a
+       confirming word within one line word of a check word, so that case of
+       the model is not exercised.
    * - Reach of the netlist checks
      - The reset check of the unit netlists runs with idle inputs only, so it
        shows that reset brings every control output to a known value, not
