@@ -117,8 +117,9 @@ MACROS_lo     = fakeregfile_64x64
 # The 840 macros are placed by script in pairs of columns with a 14 um
 # channel beside every pin edge. At 40% and without streets global routing
 # stalled at about 11,000 tracks of overflow, because only M6 crosses the
-# macro block. The columns get two 30 um streets across them, the die is made
-# larger, and global routing takes 35% of the tracks off instead of 50%.
+# macro block. A street of 30 um crosses the columns after every 7 macros
+# (three in a column of 25 on this die), the die is made larger, and global
+# routing takes 35% of the tracks off instead of 50%.
 UTILIZATION_lo  = 30
 PLACEMENT_lo    = $(PNR_HOME)/macro_columns.tcl
 STREET_EVERY_lo = 7
