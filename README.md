@@ -159,9 +159,9 @@ are pessimistic and speeds are given per CPU second.
 | Line and branch coverage | 95.8% of the lines and 95.2% of the branches of the RTL, and every unit at 90% or more except `lo` (87.1% of lines, 85.5% of branches), whose run lost nine tests that fail in the Verilator build only (`doc/known-issues.rst`). `es` reaches 98.5% and 94.4% and `ptrgen` 100% and 97.8% now that the esgen testbench is in the run. Of the 69 cover points of the test plan, 29 were hit and 40 missed, mostly top-level and VT points, which need the scenario runs and the failing lo tests. One full run on the tree after the per-slot RAM move and before the elastic store and reset crossing fixes, not in CI | `make coverage` |
 | Layout of the units | `csr`, `rxfrm` and `rxline` pass at both corners with no router DRC violation and no unrouted net: 15,923, 17,074 and 46,795 cells after layout, 1,980, 2,084 and 7,019 µm² at 36%, 51% and 50% utilization. Worst setup slack at WC +1,238, +1,575 and +1,542 ps, at BC +1,424, +2,031 and +1,999 ps; worst hold slack at WC +56.5, +56.0 and +65.9 ps, at BC +22.7, +20.2 and +29.5 ps. 1.5, 1.4 and 7.9 minutes on two cores of the shared machine (2.6 and 2.7 for `csr` and `rxfrm` under a heavier load). `hoptr` and `ptrgen` pass as well: 77,548 cells with 32 macros and 266,927 cells after layout, 17,224 and 36,895 µm² at 49% utilization, worst setup slack at WC +1,180 and +765 ps, at BC +1,785 and +1,611 ps, worst hold slack at WC +18.1 and +29.6 ps, at BC +13.7 and +23.7 ps, in 14.1 and 40.3 minutes. `es` passes with its 192 macros placed in channelled columns: 112,500 cells and macros after layout, 59,170 µm² at 32% utilization, worst setup slack +906.4 ps at WC and +1,656.2 ps at BC, worst hold slack +9.0 ps at WC and +12.6 ps at BC, no router DRC violation and no unrouted net, in 15.4 minutes. Routing of `lo` does not close, and the other units were not laid out in full (`doc/known-issues.rst`) | `make pnr` |
 | Equivalence of the routed unit netlists | the routed netlists of `csr`, `rxfrm` and `rxline` are proved equal to their RTL, each in under 1.5 minutes with its synthesis. That of `hoptr` is proved equal with its 32 macros compared at their pins, in 6.4 minutes after its synthesis, and that of `es` with its 192 macros, in 5.8 minutes | `make equiv` |
-| Synthesis of the whole block | Synthesized as one design: 1,637,498 cells, 410,288 flops, 1,165 macros (8.95 Mbit), 552,020 µm², in 14.4 minutes on two threads. The layout estimate meets the clock with 0 ps to spare (one figure for the design, on `tx_clk`), and the slack before repair is −10,763 ps on `rx_clk` (`aoh_hopoh`) and −5,337 ps on `tx_clk` (`aoh_es`). The sum of the units is 1,645,108 cells, 410,965 flops, 1,165 macros and 553,370 µm², with +20 ps (`rx_clk`) and +4 ps (`tx_clk`) by the layout estimate. The synthesis before the per-slot RAM move gave 2,550,489 cells and 701,702 flops as the sum of the units | `make synth-block` |
+| Synthesis of the whole block | Synthesized as one design: 1,653,600 cells, 410,319 flops, 1,739 macros (1,499 `fakeregfile_64x64` and 240 `fakeram7_256x32`, 8.11 Mbit), 649,244 µm², in 22.0 minutes on two threads. The layout estimate meets the clock with 6 ps to spare (one figure for the design), and the slack before repair is −5,331 ps on `rx_clk` (`aoh_lo`) and −10,723 ps on `tx_clk` (`aoh_es`). The sum of the units is 1,662,934 cells, 410,980 flops, 1,739 macros and 650,843 µm², and every unit meets the clock by the layout estimate, with 4 ps (`txoh`) to 848 ps (`csr`) to spare. The synthesis before the per-slot RAM move gave 2,550,489 cells and 701,702 flops as the sum of the units | `make synth-block` |
 | Synthesis of `aoh_lo` | 80,436 cells, 10,387 flops, 840 `fakeregfile_64x64` macros (3.44 Mbit), 201,363 µm². Worst setup slack by the layout estimate +50 ps. Before repair −7,286 ps on `rx_clk` and −3,781 ps on `tx_clk` | `make synth` |
-| Per-slot state in RAM | `aoh_hoptr` 354,188 → 64,862 cells, 100,353 → 14,826 flops, 0 → 32 macros, 50,930 → 15,755 µm², +19 → +36 ps by the layout estimate. `aoh_hopoh` 449,257 → 115,002 cells, 135,203 → 27,278 flops, 102 → 150 macros, 93,565 → 54,038 µm², +39 → +22 ps. `aoh_bermon` 434,612 → 141,858 cells, 121,275 → 23,973 flops, 76 → 108 macros, 81,149 → 43,392 µm², +16 → +20 ps. Each run synthesized the one unit before and after its move; the unit tests of the three units pass in the default and the macro build | `make synth UNITS=UNIT`, `make test-units-macros` |
+| Per-slot state in RAM | `aoh_hoptr` 354,188 → 64,862 cells, 100,353 → 14,826 flops, 0 → 32 macros, 50,930 → 15,755 µm², +19 → +36 ps by the layout estimate. `aoh_hopoh` 449,257 → 115,002 cells, 135,203 → 27,278 flops, 102 → 150 macros, 93,565 → 54,038 µm², +39 → +22 ps. `aoh_bermon` 434,612 → 141,858 cells, 121,275 → 23,973 flops, 76 → 108 macros, 81,149 → 43,392 µm², +16 → +20 ps. Each run synthesized the one unit before and after its move; the unit tests of the three units pass in the default and the macro build. Since every deep table is tiled from the 64-word register file, the three units hold 32, 252 and 148 macros | `make synth UNITS=UNIT`, `make test-units-macros` |
 | Formal proofs | `afifo` (lost, duplicated or reordered words, overrun, leaving bound) in full and under resets of either side through the reset crossing (no word of an earlier reset read) to 40 steps on two clocks and 60 cycles on one clock, `ptr_fsm` (LOP from alternating AIS and normal pointers, NDF after a justification) in full, `rst_xing` (other half at rest since the last reset before either half is released, no request taking an earlier acknowledge, release within 16 and 18 cycles of a lone reset and 27 and 28 of a repeated one) in full on one clock, the release and request checks to 40 steps on two clocks and the 2- and 3-edge bounds in full on two clocks, with up to three edges of one clock between edges of the other, `csr` (one response per access within 37 cycles, SLVERR in receive reset, no late answer taken) to 80 cycles on one clock, every cover reached: 20 passed, 0 failed in 238.0 CPU s with the `es` and `xc` sets | `make formal` |
 | Mutants | 30 rows in `dv/mutants/mutants.tsv`. The per-slot RAM move removed the lines of rows 6, 8, 10, 12 and 26, and rows 32 to 36 were drawn in their place with the table's draw. Each row is killed by the unit test its row names, or is row 22, proved equivalent by its eqy proof, or row 3, waived with its reason. Row 36 survived every hoptr test and is killed by the new test `hoptr/h1_in_sweep/1` | `make mutants`, `make test` in `bash .ci/run` |
 | Unit test, proof and mutant CPU time | 1,040 CPU s for the 165 unit tests of `make test` (223 s of them for the 16 `esgen` tests and 139 s for the 9 `lo` tests), 376 CPU s for `make formal` and 257 CPU s for the 30 mutants in the last CI run. Each mutant runs the one test its row names and elaborates the design in slang before it | `bash .ci/run` |
