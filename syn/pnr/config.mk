@@ -48,7 +48,7 @@ MACROS_hopoh  = fakeregfile_64x64
 CLOCKS_bermon = rx_clk clk
 MACROS_bermon = fakeregfile_64x64
 ASYNC_bermon  = pm_strobe
-# The 150 and 108 register files have all their pins on one narrow edge and
+# The 252 and 148 register files have all their pins on one narrow edge and
 # need open channels beside it, as in the elastic stores
 UTILIZATION_hopoh  = 30
 UTILIZATION_bermon = 30
