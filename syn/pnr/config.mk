@@ -57,6 +57,11 @@ CLOCKS_txoh   = tx_clk clk
 MACROS_txoh   = fakeram7_256x32 fakeregfile_64x64
 PLACEMENT_txoh = $(PNR_HOME)/macro_columns.tcl
 ARRANGE_txoh   = grid
+# Lanes 0 to 7 of the consequent actions and slot types enter on the top
+# edge and lanes 8 to 15 on the bottom, one stretch a lane, so that each lane
+# is fed from above or below its own part of the die
+PINS_txoh      = $(PNR_HOME)/pin_sides.tcl
+SIDES_txoh     = ca.ca* top+bottom cfg.ctype* top+bottom
 CLOCKS_xc     = tx_clk clk
 MACROS_xc     = fakeram7_256x32
 # The 192 RAM macros stand in rows of column pairs with open channels between
@@ -140,6 +145,7 @@ export PNR_OUTPUTS_tx_clk = $(OUT_TX_$(UNIT))
 export PNR_BOTH_CLOCK_INPUTS = $(BOTH_$(UNIT))
 export PNR_ASYNC_INPUTS = $(ASYNC_$(UNIT))
 export IO_CONSTRAINTS = $(PINS_$(UNIT))
+export PIN_SIDES      = $(SIDES_$(UNIT))
 
 # Macros placed in channelled columns by script (macro_columns.tcl), packed
 # from the left of the core or spread over it in a grid
