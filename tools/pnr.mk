@@ -5,7 +5,8 @@ NUM_CORES ?= 2
 PNR_MINUTES ?= 40
 LAYPNR    ?= $(shell command -v laypnr)
 
-PNR_INPUTS := syn/pnr/config.mk syn/pnr/unit.sdc syn/pnr/final_checks.tcl syn/pnr/macro_columns.tcl
+PNR_INPUTS := syn/pnr/config.mk syn/pnr/unit.sdc syn/pnr/final_checks.tcl syn/pnr/macro_columns.tcl \
+              syn/pnr/pin_sides.tcl
 PNR_FLOW    = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
               OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(NUM_CORES)
 
