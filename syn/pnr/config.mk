@@ -69,7 +69,10 @@ MACROS_xc     = fakeram7_256x32
 UTILIZATION_xc = 40
 PLACEMENT_xc   = $(PNR_HOME)/macro_columns.tcl
 ARRANGE_xc     = grid
-PINS_xc        = $(PNR_HOME)/xc_pins.tcl
+# Spread the 1,536 selector inputs over the top and bottom edges and the 768
+# slot types over the left edge, one stretch a lane
+PINS_xc        = $(PNR_HOME)/pin_sides.tcl
+SIDES_xc       = ca.sel_sf* top ca.sel_sd* bottom cfg.ctype* left
 # Spread the cells over the channels
 DENSITY_xc     = 0.50
 
