@@ -71,6 +71,7 @@ module aoh_txoh_path
   active_t     [  LANES-1:0][ROUNDS-1:0] active;
   logic        [  LANES-1:0][ROUNDS-1:0] changed;
 
+  qtime_t                                in_tt_q;
   qtime_t                                req_tt;
   logic                                  req_boundary;
   offset_t                               req_base;
@@ -98,8 +99,16 @@ module aoh_txoh_path
   logic                                  in_h1;
   logic                                  in_h2;
 
-  // Step back to the request position
-  assign req_tt       = tt_back(in_tt, REQ_LEAD);
+  // Step back to the request position from the input position of the cycle
+  // before, one round less, so that the request decode behind lo.pre_* does
+  // not start at an input port. The transmit position runs on by one round
+  // every cycle, so the request position is unchanged. It can differ only in
+  // the first cycles after reset, while the sweep holds the requests off.
+  always_ff @(posedge clk) begin
+    in_tt_q <= in_tt;
+  end
+
+  assign req_tt       = tt_back(in_tt_q, REQ_LEAD - 1);
   assign req_boundary = (req_tt.row == '0) && (req_tt.col == '0);
   assign req_base     = row_base(req_tt.row) + offset_t'(req_tt.col) - offset_t'(TOH_COLS);
 
