@@ -34,8 +34,11 @@ pnr-estimate:
 	  echo "== $$unit"; cat build/pnr/$$unit/reports/asap7/$$unit/base/estimate.rpt; \
 	done
 
-# Synthesize a unit whose netlist is missing
-build/synth/%/netlist.v:
+# Synthesize a unit whose netlist is missing or older than the RTL or the
+# synthesis settings
+SYNTH_INPUTS := $(wildcard rtl/*.sv rtl/*/*.sv rtl/*.f rtl/*/*.f) syn/synth.cfg
+
+build/synth/%/netlist.v: $(SYNTH_INPUTS)
 	python3 tools/synth.py --units $* --jobs 1 --threads 2
 
 # Lay out one unit in its own flow folder. The netlist and SDC are put in
