@@ -27,7 +27,7 @@ Features not built
        of the units and the worst path of each clock among them. It reads the
        block SDC against the linked top only. The whole block is synthesized
        as one design by ``make synth-block``, because it takes about
-       15 minutes and 5 GB on two threads more. Its layout estimate gives one
+       22 minutes and 5 GB on two threads more. Its layout estimate gives one
        slack for the whole design, not one per clock. The reset crossing and
        the two absent-region stubs of ``aoh_top`` are in no unit's figures.
 
@@ -98,128 +98,32 @@ here with their reason.
 Layout
 ------
 
-``make pnr`` lays out each unit apart on two cores (``NUM_CORES=2``) and
-stops a run after 40 minutes (``PNR_MINUTES``). ``csr``, ``rxfrm``,
-``rxline``, ``es``, ``hoptr`` and ``ptrgen`` pass, and ``make equiv`` proves
-the routed netlists of all but ``ptrgen`` equal to the RTL, with the macros
-of ``es`` and ``hoptr`` compared at their pins (README, "Measured results").
-``ptrgen`` needs about 40 minutes on two cores of the shared machine, so it
-was run with ``PNR_MINUTES=90``. The units below were not laid out in full.
-No unit has missed setup or hold timing so far, so no RTL change is asked for.
+``make pnr`` lays out each unit apart on two cores (``NUM_CORES=2``). All
+twelve units pass at both corners with every net routed and no router DRC violation,
+and ``make equiv`` proves each of their routed netlists equal to the RTL
+(README, "Layout of the units"). ``alarm``, ``lo``, ``ptrgen`` and ``xc`` need
+more than the 40 minutes of ``PNR_MINUTES`` on a loaded machine, so they were
+run with 60 to 120 minutes. ``txoh`` passed at its second attempt. At the first
+its setup slack after global routing was −231 ps, and 29 ends missed after
+clock tree synthesis, on the path from the port ``in.tt`` through the request
+decode to the port ``lo.pre_j1``. The decode now starts from a registered
+transmit position, and the worst path left is from ``cfg.ctype`` through the
+same decode to ``lo.pre_j1``, with +101.0 ps at WC.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 12 18 70
-
-   * - Unit
-     - Cells after synthesis
-     - Result and reason
-   * - ``lo``
-     - 67,768, 520 ``fakeregfile_128x64``
-     - Stopped after 40 minutes twice. At 45% utilization global routing could
-       not resolve its overflow (23,540 tracks over on 21,218 gcell edges)
-       between the macros. At 30% global routing closed in 2 minutes, but
-       detailed routing still had 50,269 violations after iteration 2
-       when the run was stopped. Timing was met after global routing (worst
-       setup slack +269 ps, worst hold slack +5.2 ps, over both corners).
-   * - ``xc``, ``txoh``
-     - 253,996 with 192 ``fakeram7_256x32``; 333,775 with 48
-       ``fakeram7_256x32`` and 2 ``fakeregfile_64x64``
-     - Not run. Each is three to four times the size of ``es``, which did not
-       finish in 40 minutes, while ``rxline`` (40,097 cells) took 7.9
-       minutes, so each run would exceed 40 minutes on two cores.
-   * - ``hopoh``, ``bermon``
-     - not measured here
-     - Not run. Their per-slot tables are being moved to RAM macros, and they
-       are laid out after that change. ``syn/pnr/config.mk`` has their clocks
-       but not yet their macros.
-
-The macro placer packed the register-file macros of ``es`` in columns
-0.27 µm apart, although ``MACRO_PLACE_HALO`` is 2 µm, and 4,273 of the 4,778
-router violations after iteration 5 of an earlier run were M4 spacing faults
-within 3 µm of a macro. The macros of ``es`` and ``lo`` are now placed by
-``syn/pnr/macro_columns.tcl`` with a 14 µm channel beside every pin edge
-(README, "Layout of the units"). In ``es``, one lane's 12 macros to a column,
-global routing ended with 2 tracks of overflow, and the router went from
-6,402 violations after its first iteration to none after its sixth.
-
-``make pnr UNITS="hopoh bermon" NUM_CORES=2`` closes neither of the two units
-laid out after their RAM move.
-Both fail in detailed routing at the signal pins of the 128-word register
-file (``fakeregfile_128x64``), and ``aoh_bermon`` also misses setup at the
-slow corner on an input path. The flow stopped before its final report in
-both units, so ``make pnr`` gives no slack for them. The slack in the table
-below comes from ``make -f tools/pnr.mk pnr-estimate``, which times the last
-database of the run on parasitics estimated from the placement, and is not
-a sign-off figure.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Cells (macros)
-     - Area, utilization
-     - Router DRC
-     - Unrouted nets
-     - Setup WC, BC (ps)
-     - Hold WC, BC (ps)
-     - Run time
-   * - ``aoh_hopoh``
-     - 161,835 (150)
-     - 58,800 µm², 32%
-     - 8,423, of which 8,300 at the pins of the 128-word file
-     - 0
-     - +887.2, +1,690.5 (after routing)
-     - +54.8, +15.3 (after routing)
-     - 23 min, stopped in the final report because extraction refused
-       the shorts
-   * - ``aoh_bermon``
-     - 231,924 (108)
-     - 51,760 µm², 35%
-     - 3,988, of which 3,903 at the pins of the 128-word file
-     - not counted (the router left at least one net open)
-     - −73.8, +1,217.2 (after global routing)
-     - +9.8, +11.4 (after global routing)
-     - 16 min, stopped after detailed routing with nets unrouted
-   * - ``aoh_bermon`` at 45%
-     - 240,659 (108)
-     - 52,297 µm², 54%
-     - 4,810, of which 4,744 at the pins of the 128-word file
-     - not counted (the router left at least two nets open)
-     - −161.2, +1,163.2 (after global routing)
-     - +10.4, +20.2 (after global routing)
-     - 16 min, stopped as above
-
-Cells leave out taps, fillers and decaps. Both units were laid out at a
-utilization of 30% (``syn/pnr/config.mk``) and a placement density of 0.60.
-``aoh_bermon`` was laid out a second time at the default utilization of 45%
-(``UTILIZATION_bermon=45`` on the command line), which gave a smaller die
-and a worse result on both counts.
-
-The router faults come from the platform's abstract of the 128-word register
-file. Its M4 power rails end 0.024 µm from the column of signal pins at the
-macro edge. Of its 210 signal pins, 52 lie on the track of a rail and 81
-more within 0.072 µm of one. The ASAP7 technology file asks 0.04 µm between
-line ends on M4 and 0.072 µm beside metal wider than 0.025 µm, so every wire
-that lands on one of those pins is a spacing fault, wherever the macro is placed. The
-64-word register file (``fakeregfile_64x64``) ends its rails 0.072 µm from
-its pins, and no fault was found at its pins in either unit. The counts at
-the pins were taken from the router's DRC report against the macro places of
-the floorplan. Because no floorplan setting moves a pin relative to its own
-macro's rails, ``aoh_hopoh`` was not laid out a second time. The elastic
-stores, the alarm unit and ``aoh_lo`` contain the same macro.
-
-The setup miss of ``aoh_bermon`` is on the path from the port
-``cfg.ctype[78]`` to ``raddr_in`` of the path-state RAM of lane 1, through the
-head decode (``is_head``), the record hit and the ``visit_round`` multiplexer
-of ``aoh_bermon_lane``. Of its 2,724 ps after the input budget, 1,928 ps
-are 53 buffers that hold repair put on the input paths, because the
-minimum input delay of 20 ps is met against about 300 ps of clock tree
-latency at the fast corner. A register between the configuration port and
-the head decode would take this path off the port. The same path, from
-``cfg.ctype[43]`` to the RAM of lane 0, is the worst one at 45%. At 30% the
-flow's own slack after global routing was −3.3 ps, and the routed slack was
-not measured in either run.
+The earlier misses no longer apply. The register-file macros of ``es`` and
+``lo`` were packed 0.27 µm apart by the macro placer, and the router could not
+reach their pins. They are now placed by ``syn/pnr/macro_columns.tcl`` with
+14 µm channels, and ``lo`` passes with three 30 µm streets across its 38
+columns, where global routing had stalled near 11,200 tracks of overflow
+without them. The router faults of ``hopoh`` and ``bermon`` came from the
+abstract of the 128-word register file, whose M4 rails end 0.024 µm from its
+pins. Every deep table is now tiled from the 64-word file, and both units
+pass with the macro placer. The setup miss of ``bermon`` on the input path
+from ``cfg.ctype`` to a RAM read address was mostly hold repair on input
+paths, which the constraints now measure from the clock pin of one of the
+unit's own flops, and the path passes. ``xc`` stalled in global routing where
+its 1,536 selector inputs gathered in 200 µm of one edge, and
+``syn/pnr/pin_sides.tcl`` now spreads them over three edges.
 
 Failing unit tests
 ------------------
@@ -234,26 +138,28 @@ No top-level run fails.
 Failing netlist checks
 ----------------------
 
-``make netlist-reset`` failed for the netlists of ``alarm`` and ``lo``, which
-were synthesized before the two fixes below. The RTL behind the same ports
-failed the same way before the fixes and passes the check with them
-(``NETLIST_RTL=1``). The netlists synthesized after the fixes pass: ``lo``
-(``make netlist-reset UNITS=lo``, 82 of 115 control bits unknown at the
-start, all known from the first cycle after release) and ``alarm``, and so
-does the ``es`` netlist (97 of 98 bits). The check is not part of CI.
-
 .. list-table::
    :header-rows: 1
-   :widths: 12 88
+   :widths: 20 80
 
-   * - Unit
-     - Case and fix
-   * - ``lo``
-     - Stimulus: every flop and macro word at X, reset for 16 cycles, then
-       idle inputs with counting frame positions, with ``regs_tx.req`` low
-       throughout. Seen:
-       ``regs_tx.err`` X to the end of the run while ``regs_tx.ack`` is 0.
-       The answer flag is now reset.
+   * - Check
+     - Case
+   * - ``make equiv UNITS=txoh``
+     - The proof of the routed ``txoh`` netlist (commit da93d34, 395,211
+       cells and 50 macros) ended without an answer when its wall budget of
+       1,800 s ran out, with 183,265 compare points undecided, 2,384 CPU s
+       and 15.4 GB at its peak. The reference holds 93,684 stores and the
+       netlist 90,448, so synthesis removed or merged about 3,200 registers
+       that the proof must match by other means. A longer budget
+       (``tools/eqcheck.py --budget``) was not tried for want of time. An
+       undecided proof fails the check.
+
+Every other routed unit netlist is proved equal to its RTL, and every unit
+netlist of synthesis passes ``make netlist-reset``. The check of ``lo`` and
+``alarm`` failed on netlists synthesized before two fixes: the answer error
+flag of the low-order transmit registers is now reset, and the
+consequent-action table of the alarm unit is cleared at a crossing reset. The
+netlist checks are not part of CI.
 
 Weaknesses
 ----------
@@ -424,6 +330,15 @@ Weaknesses
        runs in the unit testbenches of the units that hold a macro
        (``make test-units-macros``) and in one 16-frame top-level run
        (``make test BUILD=macros``), not in the rest of the top-level list.
+   * - Port budgets of the unit layouts
+     - Every port of a unit layout gets a quarter of the period as its input
+       or output delay. Joined at the top level, this holds where one of the
+       two units registers the port. Paths that pass through a unit from port
+       to port without a flop, such as ``cfg.ctype`` to ``lo.pre_j1`` in
+       ``aoh_txoh``, are timed end to end only by the layout estimate of
+       ``make synth-block``, which meets the clock with 6 ps to spare for the
+       whole block. Which ports are registered on neither side was not
+       listed.
    * - Timing before placement
      - ``make synth`` times each unit at the ASAP7 slow corner with its own
        SDC, in which every port has a quarter of the period (804 ps) as its

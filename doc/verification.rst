@@ -1432,26 +1432,15 @@ Results
      - Check
      - Result
      - Target
-   * - ``rxfrm``, ``rxline``, ``hoptr``, ``hopoh``, ``bermon``, ``es``,
-       ``csr``, ``ptrgen``, ``xc``, ``txoh``
+   * - Every unit
      - Reset from unknown flops
-     - Pass. Every control output is known from the first cycle after the
-       release of reset to cycle 400. The RTL gives the same result.
-     - ``make netlist-reset``
-   * - ``alarm``
-     - Reset from unknown flops
-     - Pass on the netlist synthesized after the consequent-action table was
-       cleared at the crossing reset. All 5,767 control bits are known from
-       the first cycle after the release of reset to cycle 400.
-     - ``make netlist-reset``
-   * - ``lo``
-     - Reset from unknown flops
-     - Fail on the netlist synthesized before the answer error flag was
-       reset: ``regs_tx.err`` is X from the release of reset to the end of
-       the run. The RTL with that fix passes (``NETLIST_RTL=1``), and its
-       netlist was not checked again (Known issues, "Failing netlist
-       checks").
-     - ``make netlist-reset``
+     - Pass on the netlists synthesized from commit 9599fb0, and for
+       ``txoh`` from da93d34, whose RTL the present tree keeps. Every
+       control output is known from the first cycle after the release of
+       reset to cycle 400, and in every unit most control bits were X
+       before the first clock edge (for example 5,766 of 5,767 in
+       ``alarm``, 257 of 410 in ``txoh`` and 82 of 115 in ``lo``).
+     - ``make netlist-reset UNITS=UNIT``
    * - ``rxfrm``
      - Top-level run with the netlist
      - Pass against the model, without ``aoh_rxfrm_chk``. The run took 67 s

@@ -130,6 +130,10 @@ back with the pins facing out, with a channel of at least 14 µm
 (`MACRO_CHANNEL`) beside every pin edge. For `es` and `lo` the pairs are
 packed from the left of the core, and for `xc` and `txoh` they are spread over
 the core in a grid. The other units with macros use the macro placer.
+`syn/pnr/pin_sides.tcl` spreads the wide buses of `xc` and `txoh` (selector
+inputs, consequent actions and slot types) along the die edges, one stretch a
+lane, because the pin placer gathered them in a few hundred micrometres of one
+edge, where global routing could not carry them.
 Both clocks run at 3,215 ps, and every port gets a maximum delay
 of a quarter of the period and a minimum of 20 ps (inputs) or 0 ps (outputs).
 Resets are timed like any other input. A unit passes when every net is routed,
@@ -137,6 +141,33 @@ the router reports no DRC violation and no setup or hold slack is negative at
 either corner. `make equiv` proves the routed netlist of each unit equal to
 its RTL. The commands of the router and the checker, and how the table is
 read from the flow's reports, are described in `tools/README.rst`.
+
+The units were laid out from commit 9599fb0, `xc` again from b0c85d5 with its
+pin sides from `syn/pnr/pin_sides.tcl`, and `txoh` from da93d34, after its
+request decode was moved behind a register. The present tree keeps the RTL and
+settings of these runs. Every unit passes: every net is routed, the router reports no DRC
+violation, and no setup or hold slack is negative at either corner. Cells
+leave out taps, fillers and decaps, and the minutes are the wall time of the
+layout on two cores of a machine loaded with other runs. The equivalence
+minutes include the synthesis that `make equiv` runs first. The proof of
+`txoh` gave no answer within its 30-minute budget, so that check fails
+(`doc/known-issues.rst`, "Failing netlist checks").
+
+| Unit | Cells | Macros | Area (µm²) | Utilization | Setup WC, BC (ps) | Hold WC, BC (ps) | Layout (min) | Equivalence (min) |
+| --- | ---: | ---: | ---: | ---: | --- | --- | ---: | ---: |
+| `csr` | 15,090 | 0 | 1,910 | 35% | +1,368.1, +1,483.9 | +27.4, +16.6 | 2.2 | 0.5 |
+| `rxfrm` | 15,820 | 0 | 1,980 | 49% | +1,607.2, +2,020.7 | +11.9, +13.4 | 5.0 | 1.1 |
+| `rxline` | 43,785 | 0 | 6,759 | 48% | +1,503.5, +1,956.2 | +17.8, +15.5 | 7.3 | 1.1 |
+| `hoptr` | 77,548 | 32 | 17,224 | 49% | +1,180.4, +1,785.3 | +18.1, +13.7 | 8.9 | 3.3 |
+| `hopoh` | 155,131 | 252 | 78,340 | 32% | +1,313.1, +1,990.0 | +16.3, +10.1 | 13.1 | 6.4 |
+| `bermon` | 178,477 | 148 | 54,815 | 32% | +1,083.5, +1,746.0 | +10.4, +12.8 | 16.0 | 4.4 |
+| `alarm` | 335,828 | 33 | 49,258 | 50% | +813.3, +1,179.0 | +18.2, +18.3 | 32.7 | 11.1 |
+| `es` | 114,489 | 192 | 59,325 | 32% | +922.2, +1,668.3 | +11.5, +10.3 | 9.8 | 2.1 |
+| `ptrgen` | 266,927 | 0 | 36,895 | 49% | +765.2, +1,610.7 | +29.6, +23.7 | 23.6 | 9.7 |
+| `xc` | 303,268 | 192 | 109,944 | 42% | +951.5, +1,639.5 | +24.4, +18.9 | 36.9 | 4.2 |
+| `txoh` | 395,211 | 50 | 70,994 | 50% | +101.0, +822.6 | +35.2, +19.3 | 31.5 | no answer in 30 |
+| `lo` | 214,454 | 840 | 218,334 | 32% | +287.3, +888.8 | +42.0, +19.5 | 30.9 | 12.6 |
+
 
 ## Measured results
 
@@ -157,8 +188,8 @@ are pessimistic and speeds are given per CPU second.
 | Per-slot tables at the top level | The M1 to M4 runs of the design review pass against the model: B3 and REI-P of STS-48c and STS-3c groups at 1e-3 (seeds 71 and 72) and every B3 count 0 without errors (seed 73), a map restart with configuration and counts read before and after (`map_restart`), every register's reset value after each reset (`reset_values`, 49,194 values), path records across a PM edge (`pm_straddle`), SNCP on EXC and DEG with `PATH_STATE` and `TCA_SUMMARY` (`sncp_sd_tca`), and PJE reads that meet their update (`pje_read_update`). Seed 73 runs in CI, the others in `make regress` | `make test`, `make regress` |
 | Random runs with cross-connect swaps | Random runs draw two to four bank swaps to other sources with multicast and protect mode, and the model follows the map. Seeds 41 and 42 pass in CI, and 43 to 47 and 101 to 105 passed when run by hand. Seeds 102 to 104 first failed on a fault of the harness's payload trackers (zero bytes of unequipped groups, and a silent jump before a slot settled), which the scenarios `uneq_192c` and `jump_unsettled` of `make regress` now hold | `make test`, `make regress` |
 | Line and branch coverage | 95.8% of the lines and 95.2% of the branches of the RTL, and every unit at 90% or more except `lo` (87.1% of lines, 85.5% of branches), whose run lost nine tests that fail in the Verilator build only (`doc/known-issues.rst`). `es` reaches 98.5% and 94.4% and `ptrgen` 100% and 97.8% now that the esgen testbench is in the run. Of the 69 cover points of the test plan, 29 were hit and 40 missed, mostly top-level and VT points, which need the scenario runs and the failing lo tests. One full run on the tree after the per-slot RAM move and before the elastic store and reset crossing fixes, not in CI | `make coverage` |
-| Layout of the units | `csr`, `rxfrm` and `rxline` pass at both corners with no router DRC violation and no unrouted net: 15,923, 17,074 and 46,795 cells after layout, 1,980, 2,084 and 7,019 µm² at 36%, 51% and 50% utilization. Worst setup slack at WC +1,238, +1,575 and +1,542 ps, at BC +1,424, +2,031 and +1,999 ps; worst hold slack at WC +56.5, +56.0 and +65.9 ps, at BC +22.7, +20.2 and +29.5 ps. 1.5, 1.4 and 7.9 minutes on two cores of the shared machine (2.6 and 2.7 for `csr` and `rxfrm` under a heavier load). `hoptr` and `ptrgen` pass as well: 77,548 cells with 32 macros and 266,927 cells after layout, 17,224 and 36,895 µm² at 49% utilization, worst setup slack at WC +1,180 and +765 ps, at BC +1,785 and +1,611 ps, worst hold slack at WC +18.1 and +29.6 ps, at BC +13.7 and +23.7 ps, in 14.1 and 40.3 minutes. `es` passes with its 192 macros placed in channelled columns: 112,500 cells and macros after layout, 59,170 µm² at 32% utilization, worst setup slack +906.4 ps at WC and +1,656.2 ps at BC, worst hold slack +9.0 ps at WC and +12.6 ps at BC, no router DRC violation and no unrouted net, in 15.4 minutes. Routing of `lo` does not close, and the other units were not laid out in full (`doc/known-issues.rst`) | `make pnr` |
-| Equivalence of the routed unit netlists | the routed netlists of `csr`, `rxfrm` and `rxline` are proved equal to their RTL, each in under 1.5 minutes with its synthesis. That of `hoptr` is proved equal with its 32 macros compared at their pins, in 6.4 minutes after its synthesis, and that of `es` with its 192 macros, in 5.8 minutes | `make equiv` |
+| Layout of the units | All twelve units pass at both corners with every net routed and no router DRC violation. The worst setup slack is +101.0 ps at WC (`txoh`) and the worst hold slack +10.1 ps at BC (`hopoh`). Each unit took 2 to 37 minutes on two cores (table under "Layout of the units") | `make pnr` |
+| Equivalence of the routed unit netlists | The routed netlists of eleven units are proved equal to their RTL, with every RAM macro compared at its pins, in 0.5 to 12.6 minutes each with the synthesis it runs first. The proof of `txoh` gave no answer within 30 minutes, with 183,265 compare points undecided, and fails | `make equiv` |
 | Synthesis of the whole block | Synthesized as one design: 1,653,600 cells, 410,319 flops, 1,739 macros (1,499 `fakeregfile_64x64` and 240 `fakeram7_256x32`, 8.11 Mbit), 649,244 µm², in 22.0 minutes on two threads. The layout estimate meets the clock with 6 ps to spare (one figure for the design), and the slack before repair is −5,331 ps on `rx_clk` (`aoh_lo`) and −10,723 ps on `tx_clk` (`aoh_es`). The sum of the units is 1,662,934 cells, 410,980 flops, 1,739 macros and 650,843 µm², and every unit meets the clock by the layout estimate, with 4 ps (`txoh`) to 848 ps (`csr`) to spare. The synthesis before the per-slot RAM move gave 2,550,489 cells and 701,702 flops as the sum of the units | `make synth-block` |
 | Synthesis of `aoh_lo` | 80,436 cells, 10,387 flops, 840 `fakeregfile_64x64` macros (3.44 Mbit), 201,363 µm². Worst setup slack by the layout estimate +50 ps. Before repair −7,286 ps on `rx_clk` and −3,781 ps on `tx_clk` | `make synth` |
 | Per-slot state in RAM | `aoh_hoptr` 354,188 → 64,862 cells, 100,353 → 14,826 flops, 0 → 32 macros, 50,930 → 15,755 µm², +19 → +36 ps by the layout estimate. `aoh_hopoh` 449,257 → 115,002 cells, 135,203 → 27,278 flops, 102 → 150 macros, 93,565 → 54,038 µm², +39 → +22 ps. `aoh_bermon` 434,612 → 141,858 cells, 121,275 → 23,973 flops, 76 → 108 macros, 81,149 → 43,392 µm², +16 → +20 ps. Each run synthesized the one unit before and after its move; the unit tests of the three units pass in the default and the macro build. Since every deep table is tiled from the 64-word register file, the three units hold 32, 252 and 148 macros | `make synth UNITS=UNIT`, `make test-units-macros` |
