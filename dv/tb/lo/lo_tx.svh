@@ -409,6 +409,19 @@
                                      8'(txn_pointer[v])});
       txn_due[v] = 1;
     end
+
+    // Rewrite the traces, last word first, while the lane reads them. Every
+    // write reads its word pair and writes it back, so the sent J2 bytes show
+    // a neighbour word that the merge lost.
+    for (int v = 0; v < vts; v += 97) begin
+      tx_write('h0008, v);
+      for (int w = tx_j2_len / 4 - 1; w >= 0; w--)
+        tx_write('h4000 + 4 * w, {txc_j2[v][4*w+3], txc_j2[v][4*w+2], txc_j2[v][4*w+1],
+                                 txc_j2[v][4*w]});
+      bus(1, 0, 'h4000, '0, 8, got);
+      if (got !== {txc_j2[v][3], txc_j2[v][2], txc_j2[v][1], txc_j2[v][0]})
+        fail($sformatf("TX_J2 of VT %0d read back 0x%08h after the rewrite", v, got));
+    end
     wait_mfs(3);
     expect_seen(tx_v5_checked > vts, "transmit V5 bytes");
   endtask
