@@ -1616,7 +1616,8 @@ after the window restarts.
      - RDI-P entry and exit on both standards
      - harness
    * - ``top_erdi_p``
-     - ERDI-P code set and cleared on both standards
+     - ERDI-P code set and cleared on SONET, because an SDH port reports the
+       code as ``000``
      - harness
    * - ``top_lom``
      - LOM entry and exit on both standards
