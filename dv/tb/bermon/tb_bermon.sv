@@ -859,6 +859,7 @@ module tb_bermon;
     int lanes_used[LANES];
     int rises = 0;
     int falls = 0;
+    int line_entries = 0;
     bit last_sf[6];
     bit last_sd[6];
     bit cover_sf[6];
@@ -870,7 +871,7 @@ module tb_bermon;
     hold_enable = 1'b0;
     do_reset(4);
     write_settings(PATH_CFG, '{3, 4, 12, 4, 6, 5, 2, 2400, 7}, 1'b1);
-    write_settings(LINE_CFG, '{3, 3, 1500, 400, 5, 600, 100, 2400, 7}, 1'b0);
+    write_settings(LINE_CFG, '{3, 3, 500, 400, 5, 600, 100, 2400, 7}, 1'b0);
     strobe_edge();
     for (int l = 0; l < LANES; l++) lanes_used[l] = 0;
     for (int i = 0; i < 6; i++) begin
@@ -968,14 +969,15 @@ module tb_bermon;
                ));
         end else begin
           cover_edge(SF_EXC, 1, p, line_exc[p].state, cover_line_sf[p]);
+          if (line_exc[p].state && !cover_line_sf[p]) line_entries++;
           cover_line_sf[p] = line_exc[p].state;
           cover_edge(SD_DEG, 1, p, line_deg[p].state, cover_line_sd[p]);
           cover_line_sd[p] = line_deg[p].state;
         end
       end
       if (f % 50 == 49) begin
-        $display("[%0t] frame %0d: %0d path entries and %0d exits so far", $time, f + 1, rises,
-                 falls);
+        $display("[%0t] frame %0d: %0d path entries and %0d exits, %0d line EXC entries so far",
+                 $time, f + 1, rises, falls, line_entries);
         for (int i = 0; i < 6; i++) begin
           reg_expect(PATH_STATE + 16'(4 * slots[i]), {
                      27'd0,
