@@ -300,9 +300,17 @@ task automatic test_sdcc_los();
   reg_write(1'b0, 32'h208, 32'h1);
   reg_read(1'b0, 32'h208, value);
   expect_true(!value[0], "port 2 LOS event not cleared");
+
+  // Raise LOS on a SONET port as well
+  $display("LOS on port 0");
+  los[0] <= 1'b1;
+  run_frames(1.5);
+  expect_true(st.sec[0].los && s_frm.hold[0] && !s_frm.hold[1], "LOS not shown on port 0 alone");
+  los[0] <= 1'b0;
+  run_frames(3);
   for (int p = 0; p < PORTS; p++) begin
     $display("port %0d: %0d section and %0d line DCC bytes", p, sdcc_seen[p], ldcc_seen[p]);
-    expect_true(sdcc_seen[p] >= ((p == 2) ? 3 * 5 : 3 * 7), $sformatf(
+    expect_true(sdcc_seen[p] >= ((p == 0 || p == 2) ? 3 * 5 : 3 * 7), $sformatf(
                 "port %0d too few section DCC bytes", p));
   end
 endtask
