@@ -956,6 +956,8 @@ module tb_csr;
     axi_write(20'h00100, 32'h1, 4'hF, resp);
     if (resp != SLVERR) fail("config: write in receive reset did not answer SLVERR");
     model_write(20'h00100, 32'h1, 1'b0);
+    axi_write(20'h30100, 32'h1, 4'hF, resp);
+    if (resp != SLVERR) fail("config: receive unit write in receive reset did not answer SLVERR");
     check_read(20'h00100);
     @(posedge rx_clk);
     rx_rst_n <= 1'b1;
@@ -979,6 +981,13 @@ module tb_csr;
     check_write(20'h70000 | TOO_SLOW, 32'h1);
     repeat (300) @(posedge tx_clk);
     check_read(20'h70010);
+
+    $display("timeout: write to the silent transmit unit");
+    start = tx_cycle;
+    axi_write(20'hA0000 | SILENT, 32'h1, 4'hF, resp);
+    if (resp != SLVERR) fail("timeout: write to the silent transmit unit did not give SLVERR");
+    if (tx_cycle - start < 250 || tx_cycle - start > 300)
+      fail($sformatf("timeout: write took %0d cycles", tx_cycle - start));
   endtask
 
   task automatic test_pm();
