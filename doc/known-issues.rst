@@ -35,38 +35,35 @@ Coverage below target
 ---------------------
 
 The requirement is 90% of the lines and of the branches of every unit. The
-last full ``make coverage``, on the tree after the per-slot RAM move and before
-the elastic store and reset crossing fixes, measured 95.8% of the lines and
-95.2% of the branches over all units, and every unit at 90% or more except
-``lo``. No line is excluded. Most branches that no run reaches in the other
-units are the saturation arms of counters, which the hardware reaches, so they
-stay counted. The target failed, because nine runs failed.
+last ``make coverage`` measured every unit at 90% or more (README, "Measured
+results"), with no line excluded. Most branches that no run reaches are the
+saturation arms of counters, which the hardware reaches, so they stay counted.
+The target still fails, because one run of the list fails in the Verilator
+build and writes no data.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 14 14 58
+   :widths: 24 76
 
-   * - Unit
-     - Lines
-     - Branches
+   * - Run
      - Reason
-   * - ``lo``
-     - 87.1% (1,005 of 1,154)
-     - 85.5% (294 of 344)
-     - The lo tests ``smoke`` seed 3, ``regs`` seed 2, ``ptr_move`` seed 1,
-       ``bip2`` seed 1, ``lop_alt`` seed 1, ``cfg_err`` seed 2, ``labels``
-       seed 1, ``j2`` seed 2 and ``k4_ext`` seed 1 fail in the Verilator
-       build of the coverage run and pass in the simulator, so their lines
-       count as not run. Whether the testbench (its two clocks, ``#1`` and
-       ``#1.0001``, fall on the same time step), Verilator's two-state values
-       or the RTL differs there was not examined.
+   * - hoptr ``defect_edges`` seed 1
+     - Fails in the Verilator build of the coverage run and passes in the
+       simulator. On the 4 × STS-192 line, head slot 129 (lane 1, round 8) is
+       sent an all-ones H1H2 in frames 5 to 7, an NDF in frame 8, an increment
+       in frame 12, a decrement in frame 16 and 8 invalid pointer words
+       (offset out of range) in frames 20 to 27. The test expects LOP-P in the
+       record of frame 27. Verilator gives the record ``000000`` there
+       (expected ``010000``) and the run stops at that first error. Whether
+       the testbench, which fixes frame 27 for this slot while it takes the
+       NDF heads from its model's LOP window, Verilator's two-state start or
+       the RTL differs was not examined. Seed 2 (1 × STS-768) passes.
 
 Cover points
 ------------
 
 The points of the test plan in ``doc/verification.rst`` ("Cover points") that
-the last ``make coverage`` of their part missed or has no data for are listed
-here with their reason.
+the last ``make coverage`` missed are listed here with their reason.
 
 .. list-table::
    :header-rows: 1
@@ -74,23 +71,31 @@ here with their reason.
 
    * - Point
      - Reason
-   * - Points of the rxfrm, csr, alarm, xc and lo testbenches
-     - No data yet. Their covergroups pass Verilator's lint and their tests
-       pass in the simulator, but those parts were not run with
-       ``make coverage`` on the shared machine after the points were added, so
-       the target reports them as points without data.
    * - ``top_lof``
      - LOF takes 25 frames to declare and 25 to clear. Without AIS-L it fails
        against the model (``lof_alone`` under "Failing top-level runs"), and
-       ``lof_under_aisl``, which passes, takes 84 frames, about 25 CPU
-       minutes in the coverage build, so neither is in
-       ``dv/coverage/runs.list``.
+       ``lof_under_aisl``, which passes, takes 84 frames. At the 17 CPU s a
+       frame that ``path_defects`` took in the coverage build, that is about
+       24 CPU minutes, so neither is in ``dv/coverage/runs.list``.
    * - ``top_tim_p``
      - TIM-P on a 16-byte trace is raised at frame 52 and cleared at frame 100
-       of ``path_defects`` seed 52 (103 frames, about 31 CPU minutes in the
+       of ``path_defects`` seed 52 (103 frames, about 30 CPU minutes in the
        coverage build). The list has the 36-frame run (seed 51), which ends
        before TIM-P is raised. TIM-P of both trace formats is counted in
        ``dv/tb/hopoh`` (``hopoh_tim_16``, ``hopoh_tim_64``).
+   * - ``hoptr_lop_p``, ``hoptr_lop_ndf``, ``hoptr_ais_c``, ``hoptr_lop_c``
+     - The empty bins (LOP-P entry under the 8-of-10 vote rule, LOP-P from a
+       run of NDF enables, AIS-C of an STS-192c and LOP-C entry of an
+       STS-48c) are made by hoptr ``defect_edges`` seed 1 only, which fails in
+       the Verilator build (above) and writes no data.
+   * - ``pm_exc_line``
+     - The bermon ``excdeg`` test set the line EXC threshold to 1,500 B2
+       errors in a 3-frame window, above the 1,200 that its errors can reach,
+       so line EXC was never raised. The threshold is now 500, and ``excdeg``
+       seeds 15 (SONET) and 25 (SDH) pass in the simulator with 3 and 24 line
+       EXC entries. The bermon testbench takes 1,605 CPU s to build in
+       Verilator and was not built again after the change, so the point is
+       counted at the next run of the ``bermon`` part.
    * - SNCP switch causes at the top level
      - The harness counts no selector switch by its defect (AIS-P, LOP-P, port
        failure, EXC, DEG), because the model keeps its switch decisions to
