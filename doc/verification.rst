@@ -1511,7 +1511,66 @@ non-blocking writes of the AIS-P flags in a loop of three when it unrolled
 nothing, and the larger loops of those writes in ``ais_sweep`` are marked for
 full unrolling.
 
-The full run takes over an hour, so you can run part of it.
+The last run took 2.6 hours of wall time with two jobs on the shared machine,
+and 14 of the 22 esgen tests had not run by then. Its builds took 3,750 CPU s and 74 minutes, of which the
+bermon testbench alone needs 1,605 CPU s at ``-O1``. Verilator skips a build whose sources and options have not
+changed, so a second run of a part starts its tests at once. The cost of each
+part in that run was:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 20 14 20
+
+   * - Part
+     - Build (CPU s)
+     - Runs
+     - Runs (CPU s)
+   * - ``top``
+     - about 390
+     - 5
+     - 1,774
+   * - ``lo``
+     - 280
+     - 26
+     - 3,429
+   * - ``esgen``
+     - 103
+     - 8 of 22
+     - 2,491
+   * - ``hoptr``
+     - 147
+     - 8
+     - 243
+   * - ``rxfrm``
+     - 74
+     - 7
+     - 173
+   * - ``txoh``
+     - 199
+     - 7
+     - 127
+   * - ``hopoh``
+     - 71
+     - 8
+     - 64
+   * - ``xc``
+     - 126
+     - 9
+     - 56
+   * - ``alarm``
+     - 659
+     - 12
+     - 27
+   * - ``bermon``
+     - 1,605
+     - 8
+     - 13
+   * - ``csr``
+     - 89
+     - 10
+     - 1
+
+You can therefore run part of the lists.
 ``make coverage COV_PARTS="esgen lo"`` builds and runs only the lists of those
 testbenches (``top`` names the top-level runs), keeps the data files of the
 other parts from their last run, and merges all of them. The report names the
