@@ -1512,10 +1512,11 @@ nothing, and the larger loops of those writes in ``ais_sweep`` are marked for
 full unrolling.
 
 The last run took 2.6 hours of wall time with two jobs on the shared machine,
-and 14 of the 22 esgen tests had not run by then. Its builds took 3,750 CPU s and 74 minutes, of which the
-bermon testbench alone needs 1,605 CPU s at ``-O1``. Verilator skips a build whose sources and options have not
-changed, so a second run of a part starts its tests at once. The cost of each
-part in that run was:
+and 14 of the 22 esgen tests had not run by then. Its builds took 3,750 CPU s
+and 74 minutes, of which the bermon testbench alone needs 1,605 CPU s at
+``-O1``. Verilator skips a build whose sources and options have not changed,
+so a second run of a part starts its tests at once. The cost of each part in
+that run was:
 
 .. list-table::
    :header-rows: 1
@@ -1539,7 +1540,7 @@ part in that run was:
      - 2,491
    * - ``hoptr``
      - 147
-     - 8
+     - 8, 1 failed
      - 243
    * - ``rxfrm``
      - 74
@@ -1568,7 +1569,7 @@ part in that run was:
    * - ``csr``
      - 89
      - 10
-     - 1
+     - under 1
 
 You can therefore run part of the lists.
 ``make coverage COV_PARTS="esgen lo"`` builds and runs only the lists of those
