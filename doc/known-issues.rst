@@ -20,9 +20,9 @@ Features not built
        the README ("Measured results"), and the reason that its target fails
        is given under "Coverage below target" below. It is not part of
        ``bash .ci/run``, because the two-slot replay of CI has about three
-       minutes left of its 75-minute budget. The last run took 2.6 hours of
-       wall time with two jobs on the shared machine, before 14 of the 22
-       esgen tests had run (``doc/verification.rst``, "Coverage").
+       minutes left of its 75-minute budget. The last run took 2.8 hours of
+       wall time with two jobs on the shared machine
+       (``doc/verification.rst``, "Coverage").
    * - Synthesis of the whole block as one design in ``make synth``
      - ``make synth`` synthesizes each unit apart and gives the block the sums
        of the units and the worst path of each clock among them. It reads the
@@ -37,10 +37,7 @@ Coverage below target
 
 The requirement is 90% of the lines and of the branches of every unit. The
 last ``make coverage`` measured every unit at 90% or more (README, "Measured
-results"), with no line excluded, except the branches of ``es`` (87.9%, 51 of
-58). Those figures leave out 14 of the 22 esgen tests, which had not run when
-the results were taken, and the run before, with all 21 esgen tests of its
-list, measured 94.4% for them. Most branches that no run reaches are the
+results"), with no line excluded. Most branches that no run reaches are the
 saturation arms of counters, which the hardware reaches, so they stay counted.
 The target still fails, because one run of the list fails in the Verilator
 build and writes no data.
@@ -100,11 +97,11 @@ the last ``make coverage`` missed are listed here with their reason.
        EXC entries. The bermon testbench takes 1,605 CPU s to build in
        Verilator and was not built again after the change, so the point is
        counted at the next run of the ``bermon`` part.
-   * - ``ptrgen_ndf``, ``ptrgen_ais``
-     - The 8 esgen tests that had run when the results were taken give an
-       NDF of an STS-12c head only and no AIS-P. The 14 others, among them
-       ``ais``, ``ais_sweep``, ``recenter`` and ``port_lost``, were still to
-       run.
+   * - ``ptrgen_ais``
+     - No esgen test of the list sent AIS-P on an STS-192c head, so the
+       ``sts192c`` bin is empty. The other five sizes are hit. The bin was
+       found empty when the run ended, and no test has been added for it
+       yet.
    * - SNCP switch causes at the top level
      - The harness counts no selector switch by its defect (AIS-P, LOP-P, port
        failure, EXC, DEG), because the model keeps its switch decisions to
@@ -508,9 +505,8 @@ Weaknesses
        counted per source line over all instances, so a line that one lane
        executes counts as hit for all lanes. The esgen testbench builds in
        about 100 CPU s with loops of more than four passes kept as loops
-       (``doc/verification.rst``, "Coverage"). The first 8 of its 22 tests of
-       the list took 2,491 CPU s in the last run, against about 2,200 CPU s
-       for the 21 tests of the list in the run before. With no unrolling at all, Verilator lost the
+       (``doc/verification.rst``, "Coverage"). Its 22 tests of the list took
+       4,623 CPU s in the last run. With no unrolling at all, Verilator lost the
        non-blocking writes of the AIS-P flags that ``ais`` makes in a loop of
        three, and ``ais`` seeds 1 and 2 and ``ais_sweep`` failed with bytes not
        forced. ``ais`` seed 1 passes with loops of up to four passes unrolled,

@@ -1511,8 +1511,8 @@ non-blocking writes of the AIS-P flags in a loop of three when it unrolled
 nothing, and the larger loops of those writes in ``ais_sweep`` are marked for
 full unrolling.
 
-The last run took 2.6 hours of wall time with two jobs on the shared machine,
-and 14 of the 22 esgen tests had not run by then. Its builds took 3,750 CPU s
+The last run took 2.8 hours of wall time with two jobs on the shared machine.
+Its builds took 3,750 CPU s
 and 74 minutes, of which the bermon testbench alone needs 1,605 CPU s at
 ``-O1``. Verilator skips a build whose sources and options have not changed,
 so a second run of a part starts its tests at once. The cost of each part in
@@ -1536,8 +1536,8 @@ that run was:
      - 3,429
    * - ``esgen``
      - 103
-     - 8 of 22
-     - 2,491
+     - 22
+     - 4,623
    * - ``hoptr``
      - 147
      - 8, 1 failed

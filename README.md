@@ -152,7 +152,7 @@ are pessimistic and speeds are given per CPU second.
 | SNCP, bank copy and add groups | `sncp_sf` (AIS-P and LOP-P, both inputs failed, a switch on a swap boundary) `sncp_sd_hold` (EXC and DEG with hold-off, wait-to-restore and revertive return) and `sncp_group` (STS-3c and STS-12c groups) pass against the model. In these runs the bank copy, the writes refused during a copy or a pending swap, the map reads and the STS-3c add group set by its head alone agreed with the model. `sncp_snapshot` (in `make regress`) places AIS-P declarations on both sides of one selector snapshot on every port, and the 96 switches that missed it came at most 1.0066 frames after the input's H2, inside the bound of 1.007 frames | `make test`, `make regress` |
 | Per-slot tables at the top level | The M1 to M4 runs of the design review pass against the model: B3 and REI-P of STS-48c and STS-3c groups at 1e-3 (seeds 71 and 72) and every B3 count 0 without errors (seed 73), a map restart with configuration and counts read before and after (`map_restart`), every register's reset value after each reset (`reset_values`, 49,194 values), path records across a PM edge (`pm_straddle`), SNCP on EXC and DEG with `PATH_STATE` and `TCA_SUMMARY` (`sncp_sd_tca`), and PJE reads that meet their update (`pje_read_update`). Seed 73 runs in CI, the others in `make regress` | `make test`, `make regress` |
 | Random runs with cross-connect swaps | Random runs draw two to four bank swaps to other sources with multicast and protect mode, and the model follows the map. Seeds 41 and 42 pass in CI, and 43 to 47 and 101 to 105 passed when run by hand. Seeds 102 to 104 first failed on a fault of the harness's payload trackers (zero bytes of unequipped groups, and a silent jump before a slot settled), which the scenarios `uneq_192c` and `jump_unsettled` of `make regress` now hold | `make test`, `make regress` |
-| Line and branch coverage | 98.3% of the lines and 97.5% of the branches of the RTL, from every list but 14 of the 22 esgen tests. Per unit, lines and branches: `alarm` 98.5% and 97.0%, `bermon` 95.9% and 95.9%, `common` 99.2% and 100%, `csr` 97.4% and 99.0%, `es` 91.1% and 87.9%, `hopoh` 99.3% and 100%, `hoptr` 98.7% and 98.5%, `lo` 99.5% and 98.6%, `ptrgen` 98.1% and 90.2%, `rxfrm` 100% and 98.2%, `rxline` 97.2% and 98.6%, `txoh` 97.7% and 99.5%, `xc` 100% and 95.7%. `es` is below the target in branches until the rest of the esgen tests are counted. All 26 lo tests of the list pass in Verilator and in the simulator. Of the 89 cover points of the test plan, 80 were hit and 9 missed (`doc/known-issues.rst`, "Cover points"). The target fails, because hoptr `defect_edges` seed 1 fails in the Verilator build only. Run in parts (`COV_PARTS`) with two jobs on commit fcb2ef2, whose RTL is that of 9599fb0: 3,750 CPU s of builds and 8,400 CPU s of runs in 2.6 hours of wall time, not in CI. The lo `tx_add` and bermon `excdeg` changes made after their parts ran were run in the simulator only | `make coverage` |
+| Line and branch coverage | 98.6% of the lines and 98.1% of the branches of the RTL, and every unit at 90% or more. Per unit, lines and branches: `alarm` 98.5% and 97.0%, `bermon` 95.9% and 95.9%, `common` 99.2% and 100%, `csr` 97.4% and 99.0%, `es` 98.5% and 93.1%, `hopoh` 99.3% and 100%, `hoptr` 98.7% and 98.5%, `lo` 99.5% and 98.6%, `ptrgen` 100% and 97.8%, `rxfrm` 100% and 98.2%, `rxline` 97.2% and 98.6%, `txoh` 97.7% and 99.5%, `xc` 100% and 95.7%. All 26 lo tests of the list pass in Verilator and in the simulator. Of the 89 cover points of the test plan, 81 were hit and 8 missed (`doc/known-issues.rst`, "Cover points"). The target fails, because hoptr `defect_edges` seed 1 fails in the Verilator build only. Run in parts (`COV_PARTS`) with two jobs on commit fcb2ef2, whose RTL is that of 9599fb0: 3,750 CPU s of builds and 10,530 CPU s of runs in 2.8 hours of wall time, not in CI. The lo `tx_add` and bermon `excdeg` changes made after their parts ran were run in the simulator only | `make coverage` |
 | Layout of the units | `csr`, `rxfrm` and `rxline` pass at both corners with no router DRC violation and no unrouted net: 15,923, 17,074 and 46,795 cells after layout, 1,980, 2,084 and 7,019 µm² at 36%, 51% and 50% utilization. Worst setup slack at WC +1,238, +1,575 and +1,542 ps, at BC +1,424, +2,031 and +1,999 ps; worst hold slack at WC +56.5, +56.0 and +65.9 ps, at BC +22.7, +20.2 and +29.5 ps. 1.5, 1.4 and 7.9 minutes on two cores of the shared machine (2.6 and 2.7 for `csr` and `rxfrm` under a heavier load). `hoptr` and `ptrgen` pass as well: 77,548 cells with 32 macros and 266,927 cells after layout, 17,224 and 36,895 µm² at 49% utilization, worst setup slack at WC +1,180 and +765 ps, at BC +1,785 and +1,611 ps, worst hold slack at WC +18.1 and +29.6 ps, at BC +13.7 and +23.7 ps, in 14.1 and 40.3 minutes. `es` passes with its 192 macros placed in channelled columns: 112,500 cells and macros after layout, 59,170 µm² at 32% utilization, worst setup slack +906.4 ps at WC and +1,656.2 ps at BC, worst hold slack +9.0 ps at WC and +12.6 ps at BC, no router DRC violation and no unrouted net, in 15.4 minutes. Routing of `lo` does not close, and the other units were not laid out in full (`doc/known-issues.rst`) | `make pnr` |
 | Equivalence of the routed unit netlists | the routed netlists of `csr`, `rxfrm` and `rxline` are proved equal to their RTL, each in under 1.5 minutes with its synthesis. That of `hoptr` is proved equal with its 32 macros compared at their pins, in 6.4 minutes after its synthesis, and that of `es` with its 192 macros, in 5.8 minutes | `make equiv` |
 | Synthesis of the whole block | Synthesized as one design: 1,637,498 cells, 410,288 flops, 1,165 macros (8.95 Mbit), 552,020 µm², in 14.4 minutes on two threads. The layout estimate meets the clock with 0 ps to spare (one figure for the design, on `tx_clk`), and the slack before repair is −10,763 ps on `rx_clk` (`aoh_hopoh`) and −5,337 ps on `tx_clk` (`aoh_es`). The sum of the units is 1,645,108 cells, 410,965 flops, 1,165 macros and 553,370 µm², with +20 ps (`rx_clk`) and +4 ps (`tx_clk`) by the layout estimate. The synthesis before the per-slot RAM move gave 2,550,489 cells and 701,702 flops as the sum of the units | `make synth-block` |
