@@ -187,7 +187,7 @@ are pessimistic and speeds are given per CPU second.
 | SNCP, bank copy and add groups | `sncp_sf` (AIS-P and LOP-P, both inputs failed, a switch on a swap boundary) `sncp_sd_hold` (EXC and DEG with hold-off, wait-to-restore and revertive return) and `sncp_group` (STS-3c and STS-12c groups) pass against the model. In these runs the bank copy, the writes refused during a copy or a pending swap, the map reads and the STS-3c add group set by its head alone agreed with the model. `sncp_snapshot` (in `make regress`) places AIS-P declarations on both sides of one selector snapshot on every port, and the 96 switches that missed it came at most 1.0066 frames after the input's H2, inside the bound of 1.007 frames | `make test`, `make regress` |
 | Per-slot tables at the top level | The M1 to M4 runs of the design review pass against the model: B3 and REI-P of STS-48c and STS-3c groups at 1e-3 (seeds 71 and 72) and every B3 count 0 without errors (seed 73), a map restart with configuration and counts read before and after (`map_restart`), every register's reset value after each reset (`reset_values`, 49,194 values), path records across a PM edge (`pm_straddle`), SNCP on EXC and DEG with `PATH_STATE` and `TCA_SUMMARY` (`sncp_sd_tca`), and PJE reads that meet their update (`pje_read_update`). Seed 73 runs in CI, the others in `make regress` | `make test`, `make regress` |
 | Random runs with cross-connect swaps | Random runs draw two to four bank swaps to other sources with multicast and protect mode, and the model follows the map. Seeds 41 and 42 pass in CI, and 43 to 47 and 101 to 105 passed when run by hand. Seeds 102 to 104 first failed on a fault of the harness's payload trackers (zero bytes of unequipped groups, and a silent jump before a slot settled), which the scenarios `uneq_192c` and `jump_unsettled` of `make regress` now hold | `make test`, `make regress` |
-| Line and branch coverage | 95.8% of the lines and 95.2% of the branches of the RTL, and every unit at 90% or more except `lo` (87.1% of lines, 85.5% of branches), whose run lost nine tests that fail in the Verilator build only (`doc/known-issues.rst`). `es` reaches 98.5% and 94.4% and `ptrgen` 100% and 97.8% now that the esgen testbench is in the run. Of the 69 cover points of the test plan, 29 were hit and 40 missed, mostly top-level and VT points, which need the scenario runs and the failing lo tests. One full run on the tree after the per-slot RAM move and before the elastic store and reset crossing fixes, not in CI | `make coverage` |
+| Line and branch coverage | 98.6% of the lines and 98.1% of the branches of the RTL, and every unit at 90% or more. Per unit, lines and branches: `alarm` 98.5% and 97.0%, `bermon` 95.9% and 95.9%, `common` 99.2% and 100%, `csr` 97.4% and 99.0%, `es` 98.5% and 93.1%, `hopoh` 99.3% and 100%, `hoptr` 98.7% and 98.5%, `lo` 99.5% and 98.6%, `ptrgen` 100% and 97.8%, `rxfrm` 100% and 98.2%, `rxline` 97.2% and 98.6%, `txoh` 97.7% and 99.5%, `xc` 100% and 95.7%. All 26 lo tests of the list pass in Verilator and in the simulator. Of the 89 cover points of the test plan, 81 were hit and 8 missed (`doc/known-issues.rst`, "Cover points"). The target fails, because hoptr `defect_edges` seed 1 fails in the Verilator build only. Run in parts (`COV_PARTS`) with two jobs on commit fcb2ef2, whose RTL is that of 9599fb0: 3,750 CPU s of builds and 10,530 CPU s of runs in 2.8 hours of wall time, not in CI. The lo `tx_add` and bermon `excdeg` changes made after their parts ran were run in the simulator only | `make coverage` |
 | Layout of the units | All twelve units pass at both corners with every net routed and no router DRC violation. The worst setup slack is +101.0 ps at WC (`txoh`) and the worst hold slack +10.1 ps at BC (`hopoh`). Each unit took 2 to 37 minutes on two cores (table under "Layout of the units") | `make pnr` |
 | Equivalence of the routed unit netlists | The routed netlists of eleven units are proved equal to their RTL, with every RAM macro compared at its pins, in 0.5 to 12.6 minutes each with the synthesis it runs first. The proof of `txoh` gave no answer within 30 minutes, with 183,265 compare points undecided, and fails | `make equiv` |
 | Synthesis of the whole block | Synthesized as one design: 1,653,600 cells, 410,319 flops, 1,739 macros (1,499 `fakeregfile_64x64` and 240 `fakeram7_256x32`, 8.11 Mbit), 649,244 µm², in 22.0 minutes on two threads. The layout estimate meets the clock with 6 ps to spare (one figure for the design), and the slack before repair is −5,331 ps on `rx_clk` (`aoh_lo`) and −10,723 ps on `tx_clk` (`aoh_es`). The sum of the units is 1,662,934 cells, 410,980 flops, 1,739 macros and 650,843 µm², and every unit meets the clock by the layout estimate, with 4 ps (`txoh`) to 848 ps (`csr`) to spare. The synthesis before the per-slot RAM move gave 2,550,489 cells and 701,702 flops as the sum of the units | `make synth-block` |
