@@ -249,6 +249,31 @@ Failing top-level runs
        at this point, so it is not known yet whether the block or the model
        is wrong. No earlier top-level run raises LOF without AIS-L.
 
+Failing mutant rows
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Row
+     - Case
+   * - Row 29, ``lo`` (``make regress``, ``bash .ci/run``)
+     - Stimulus: the mutant script applies row 29 of
+       ``dv/mutants/mutants.tsv`` (``and_to_or`` on
+       ``assign sel.active = tx_cfg.enable && !err_q && !sweep_busy;``, given
+       at line 105 of ``rtl/lo/aoh_lo_tx_regs.sv``, test ``lo/reset_tx/1``).
+       Expected: the row's text at line 105 and the mutant killed by its
+       test. Seen: ``GONE line no longer matches the table``, and the row
+       fails after 0.3 s without a run. The line is unchanged but now stands
+       at line 106, because the pairing of the transmit J2 words into 64-bit
+       banks added a state to the register FSM above it. The table is wrong,
+       not the RTL. Every other row matches its line. The row must follow its
+       line to 106, and whether ``lo/reset_tx/1`` then kills it was not run.
+       The known-failure list holds only unit tests and top-level runs, so
+       the row is not in ``dv/tests/known_failures.list``, and it fails
+       ``make regress`` and CI until the table is corrected.
+
 Failing netlist checks
 ----------------------
 

@@ -75,6 +75,23 @@ levels of lists, the ``macros`` build with its top-level run and
 outside CI and must pass before a release. No test that passes leaves the
 suite. A run taken out of CI moves to a regress list.
 
+The last ``make regress JOBS=2`` ran on commit ``9599fb0`` on the shared
+machine and had not finished when these figures were taken. In 145 minutes of
+wall time it ended all four builds and 92 of its 363 jobs with 271 CPU
+minutes: every top-level run of both lists in the four builds, lint, the
+proofs, 13 of the 30 mutants and 25 of the ``esgen`` unit tests. Of these,
+``lof_alone`` failed as a listed known failure, mutant row 29 failed because
+its line moved (``doc/known-issues.rst``, "Failing mutant rows"), and the
+others passed. Synthesis lint, ``make test-units-macros``, the other mutants
+and the unit tests of the other nine testbenches had not ended. The unit tests
+in the simulator took about 1.5 CPU seconds for each second of wall time.
+
+The two-slot replay of that log with the arguments of ``bash .ci/run`` gives
+85 minutes for the per-landing suite, against the limit of 75 minutes. It
+counts the unit tests and mutants that the log does not name with their
+estimated times. The top-level runs of ``dv/tests/top.list`` make up 7,073
+CPU seconds of it.
+
 .. list-table::
    :header-rows: 1
    :widths: 30 35 35
