@@ -76,19 +76,21 @@ outside CI and must pass before a release. No test that passes leaves the
 suite. A run taken out of CI moves to a regress list.
 
 The last ``make regress JOBS=2`` ran on commit ``9599fb0`` on the shared
-machine and had not finished when these figures were taken. In 145 minutes of
-wall time it ended all four builds and 92 of its 363 jobs with 271 CPU
-minutes: every top-level run of both lists in the four builds, lint, the
-proofs, 13 of the 30 mutants and 25 of the ``esgen`` unit tests. Of these,
-``lof_alone`` failed as a listed known failure, mutant row 29 failed because
-its line moved (``doc/known-issues.rst``, "Failing mutant rows"), and the
-others passed. Synthesis lint, ``make test-units-macros``, the other mutants
-and the unit tests of the other nine testbenches had not ended. The unit tests
-in the simulator took about 1.5 CPU seconds for each second of wall time.
+machine and had not finished when these figures were taken. In 163 minutes of
+wall time it ended all four builds and 250 of its 363 jobs with 346 CPU
+minutes: every top-level run of both lists in the four builds, lint,
+synthesis lint, the proofs, ``make test-units-macros``, 29 of the 30 mutants,
+every unit test of ``alarm``, ``bermon``, ``esgen`` and ``hopoh`` and 37 of the
+47 of ``lo``. Of these, ``lof_alone`` failed as a listed known failure, mutant
+row 29 failed because its line moved (``doc/known-issues.rst``, "Failing
+mutant rows"), and the other 248 passed. The unit tests of ``csr``, ``hoptr``,
+``rxfrm``, ``txoh`` and ``xc``, the other ten of ``lo`` and one mutant had not
+ended. The unit tests in the simulator took about 1.5 CPU seconds for each
+second of wall time.
 
 The two-slot replay of that log with the arguments of ``bash .ci/run`` gives
-85 minutes for the per-landing suite, against the limit of 75 minutes. It
-counts the unit tests and mutants that the log does not name with their
+84 minutes for the per-landing suite, against the limit of 75 minutes. It
+counts the unit tests and the mutant that the log does not name with their
 estimated times. The top-level runs of ``dv/tests/top.list`` make up 7,073
 CPU seconds of it.
 
