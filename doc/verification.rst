@@ -89,10 +89,14 @@ ended. The unit tests in the simulator took about 1.5 CPU seconds for each
 second of wall time.
 
 The two-slot replay of that log with the arguments of ``bash .ci/run`` gives
-84 minutes for the per-landing suite, against the limit of 75 minutes. It
+84 minutes for the lists of that commit, against the limit of 75 minutes. It
 counts the unit tests and the mutant that the log does not name with their
-estimated times. The top-level runs of ``dv/tests/top.list`` make up 7,073
-CPU seconds of it.
+estimated times. The top-level runs of ``dv/tests/top.list`` made up 7,073
+CPU seconds of it. Five runs then moved from ``dv/tests/top.list`` to
+``dv/tests/regress.list`` (``lof_under_aisl``, ``b1_slip``, ``lo_tu12`` with
+``--lo-alarm``, random seed 42 and ``sncp_group``, 1,445 CPU s in that log),
+and the replay of the same log with the present lists gives 4,333 s
+(72 minutes).
 
 .. list-table::
    :header-rows: 1
@@ -109,16 +113,17 @@ CPU seconds of it.
        run with a mixed map at ±100 ppm (seed 15)
    * - Corner cases of the requirements
      - One run each: ``alt_ais_ptr``, ``ndf_after_justification``,
-       ``ci_corrupt_192c``, ``b1_slip``, ``lof_under_aisl``
-     - ``lof_alone``
+       ``ci_corrupt_192c``
+     - ``b1_slip``, ``lof_under_aisl`` and ``lof_alone``
    * - Resets
      - ``reset_rx`` and ``reset_tx``
      -
    * - Other scenarios
-     - ``sncp_sf``, ``sncp_sd_hold``, ``sncp_group``,
-       ``lo_vt15`` and ``lo_tu12`` with ``--lo-alarm`` (seeds 63 and 64), and
-       of the per-slot table runs below the M1 run without errors
-     - ``ais_timing_sweep``, ``directed_ptr``, ``rx_dec_h3``, ``sncp_snapshot``, ``lo_vt15`` and
+     - ``sncp_sf``, ``sncp_sd_hold``, ``lo_vt15`` with ``--lo-alarm``
+       (seed 63), and of the per-slot table runs below the M1 run without
+       errors
+     - ``ais_timing_sweep``, ``directed_ptr``, ``rx_dec_h3``, ``sncp_group``,
+       ``sncp_snapshot``, ``lo_tu12`` with ``--lo-alarm`` (seed 64), ``lo_vt15`` and
        ``lo_tu12`` without ``--lo-alarm`` (seeds 61 and 62), ``path_defects``
        (36 frames, seed 51, and 103 frames, seed 52), the other per-slot
        table runs, and ``uneq_192c`` and ``jump_unsettled`` for the payload
@@ -128,8 +133,8 @@ CPU seconds of it.
      - The random runs of ``nolo`` and ``noxc`` (seeds 46 and 47), the
        ``macros`` run and ``make test-units-macros``
    * - Random runs
-     - Seeds 41 and 42 on 4 × STS-192
-     - Seeds 43 to 45 and 101 to 105, three of them on 1 × STS-768
+     - Seed 41 on 4 × STS-192
+     - Seeds 42 to 45 and 101 to 105, three of them on 1 × STS-768
    * - Unit testbenches
      - One seed of each test name, the ``esgen`` resets with both reset
        lengths, every ``xc`` SNCP condition type and every ``csr`` test. Nine
