@@ -76,23 +76,18 @@ outside CI and must pass before a release. No test that passes leaves the
 suite. A run taken out of CI moves to a regress list.
 
 The last ``make regress JOBS=2`` ran on commit ``9599fb0`` on the shared
-machine and had not finished when these figures were taken. In 163 minutes of
-wall time it ended all four builds and 250 of its 363 jobs with 346 CPU
-minutes: every top-level run of both lists in the four builds, lint,
-synthesis lint, the proofs, ``make test-units-macros``, 29 of the 30 mutants,
-every unit test of ``alarm``, ``bermon``, ``esgen`` and ``hopoh`` and 37 of the
-47 of ``lo``. Of these, ``lof_alone`` failed as a listed known failure, mutant
-row 29 failed because its line moved (``doc/known-issues.rst``, "Failing
-mutant rows"), and the other 248 passed. The unit tests of ``csr``, ``hoptr``,
-``rxfrm``, ``txoh`` and ``xc``, the other ten of ``lo`` and one mutant had not
-ended. The unit tests in the simulator took about 1.5 CPU seconds for each
-second of wall time.
+machine. Of its 363 jobs, 361 passed, ``lof_alone`` failed as a listed known
+failure and mutant row 29 failed because its line moved
+(``doc/known-issues.rst``, "Failing mutant rows"), so the target failed. All
+four builds passed. The pool took 10,307 s (172 minutes) of wall time and
+22,342 CPU seconds on two jobs: top-level runs 14,028 s, unit tests 4,315 s,
+``make test-units-macros`` 2,058 s, builds 1,019 s, proofs 511 s, mutants
+335 s, lint and synthesis lint 76 s. The unit tests in the simulator took about
+1.3 CPU seconds for each second of wall time.
 
 The two-slot replay of that log with the arguments of ``bash .ci/run`` gives
-84 minutes for the per-landing suite, against the limit of 75 minutes. It
-counts the unit tests and the mutant that the log does not name with their
-estimated times. The top-level runs of ``dv/tests/top.list`` make up 7,073
-CPU seconds of it.
+5,097 s (85 minutes) for the per-landing suite, against the limit of 75
+minutes. Every job of the suite is named in the log, so no estimate enters it.
 
 .. list-table::
    :header-rows: 1

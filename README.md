@@ -162,7 +162,7 @@ are pessimistic and speeds are given per CPU second.
 | Mutants | 30 rows in `dv/mutants/mutants.tsv`. The per-slot RAM move removed the lines of rows 6, 8, 10, 12 and 26, and rows 32 to 36 were drawn in their place with the table's draw. Each row is killed by the unit test its row names, or is row 22, proved equivalent by its eqy proof, or row 3, waived with its reason. Row 36 survived every hoptr test and is killed by the new test `hoptr/h1_in_sweep/1` | `make mutants`, `make test` in `bash .ci/run` |
 | Unit test, proof and mutant CPU time | 1,040 CPU s for the 165 unit tests of `make test` (223 s of them for the 16 `esgen` tests and 139 s for the 9 `lo` tests), 376 CPU s for `make formal` and 257 CPU s for the 30 mutants in the last CI run. Each mutant runs the one test its row names and elaborates the design in slang before it | `bash .ci/run` |
 | Harness speed | The 256-frame runs of the last CI ran at 7,930 and 8,090 receive cycles per CPU second and the 96-frame run at 7,710, with eight jobs beside each other and a coverage run on the same machine, against 7,990 and 7,630 before the per-slot RAM move | `bash .ci/run` |
-| Regression | On commit `9599fb0` with two jobs, not finished when recorded: after 163 minutes of wall time and 346 CPU minutes, all four builds and 250 of 363 jobs had ended, namely every top-level run of both lists in every build, lint, synthesis lint, the proofs, `make test-units-macros`, 29 of 30 mutants and the unit tests of `alarm`, `bermon`, `esgen`, `hopoh` and part of `lo`. `lof_alone` failed as a known failure and mutant row 29 failed because its RTL line moved (`doc/known-issues.rst`). The other 248 passed. The two-slot replay of this log with the arguments of `bash .ci/run` gives 84 minutes, over the 75-minute limit, with the unit tests and the mutant not yet run counted at their estimates | `make regress JOBS=2` |
+| Regression | On commit `9599fb0` with two jobs: 361 of 363 jobs passed, `lof_alone` failed as a known failure and mutant row 29 failed because its RTL line moved (`doc/known-issues.rst`), in 10,307 s of wall time and 22,342 CPU seconds, of which 14,028 s were top-level runs. The two-slot replay of this log with the arguments of `bash .ci/run` gives 5,097 s (85 minutes), over the 75-minute limit | `make regress JOBS=2` |
 | CI | 222 passed, 0 failed, no known failures, in 1,712 s of wall time and 9,019 s of CPU time in one pool of 8 jobs on a clean clone, on a machine shared with a coverage run: top-level runs 6,684 s, unit tests 1,040 s, builds 593 s, proofs 376 s, mutants 257 s, lint and synthesis lint 69 s. The pool's replay on two slots gave 4,511 s (75.2 minutes). Three runs have moved to `make regress` since (424 CPU s), and the replay of the same log with the present lists gives 4,299 s (72 minutes). Before the proofs and the per-slot table runs joined CI, `bash .ci/run` was run on two cores (`taskset -c 0,1`) in a clean clone of the split suite: 200 passed in 4,442 s (74 minutes) of wall time and 7,229 s of CPU time, with other work on the same cores, and its replay gave 3,616 s (60 minutes) | `bash .ci/run` |
 
 ## Repository layout
