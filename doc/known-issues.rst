@@ -439,12 +439,12 @@ Weaknesses
        the same edge, and which of them runs first is the tool's choice. All
        lo tests pass in both tools, but that order was not made fixed.
    * - CI time on two cores
-     - The pool's two-slot replay of the CPU times of the last
-       ``make regress`` log, with the present lists, is 4,333 s (72 minutes),
-       so the 75-minute budget holds with about three minutes to spare, after
-       five top-level runs moved to ``make regress`` (``doc/verification.rst``,
-       "Test levels"). Those CPU times were taken with two jobs on a machine
-       loaded with layout and coverage runs. The one run on two cores
+     - The pool's two-slot replay of the last CI log is 3,962 s
+       (66 minutes), so the 75-minute budget holds with about nine minutes to
+       spare, after five top-level runs moved to ``make regress``
+       (``doc/verification.rst``, "Test levels"). The replay of the last
+       ``make regress`` log with the present lists, whose CPU times were taken
+       on a machine loaded with layout and coverage runs, gives 73 minutes. The one run on two cores
        (``taskset -c 0,1``), before the proofs and the per-slot table runs
        joined CI, took 74 minutes of wall time with other work on the same
        cores, against a replay of 60 minutes. The two 256-frame target runs

@@ -178,7 +178,7 @@ are pessimistic and speeds are given per CPU second.
 | --- | --- | --- |
 | Lint | Verilator `-Wall`, slang and the Verible format check clean on the default, `nolo` and `noxc` builds | `make lint` |
 | Synthesis lint | no latch, loop, undriven or multiply driven net in any build | `make elab` |
-| Unit testbenches | 10 testbenches, 277 tests: 168 in `make test` and 109 more in `make regress`. The 165 of `make test` in the last CI run all passed, and the five added since (`defect_edges` seeds 1 and 2 of hoptr, `port_lost` and `map768` seed 7 of esgen, `excdeg` seed 25 of bermon) pass in the simulator | `make test` in `bash .ci/run`, `make regress` |
+| Unit testbenches | 10 testbenches, 277 tests: 168 in `make test` and 109 more in `make regress`. All 168 passed in the last CI run, and all 277 in the last `make regress` on commit 9599fb0, before the csr, rxfrm, bermon and lo tests were extended to reach missed cover points | `make test` in `bash .ci/run`, `make regress` |
 | Target 1: BER 1e-3, 96 frames, 768 slots | 0 OOF, 0 LOP and 0 false pointer events on 4 × STS-192 over 96 frames (mixed standards, seed 11), which measures the target, with every one of 6,456 counter reads equal to the model (B1, B2, REI-L, B3, REI-P, PJE) and no mismatch among 57.8 million drop and 56.9 million transmit bytes. The 24-frame run of 1 × STS-768 (SDH, seed 12) checks that line mode under the same errors: 0 OOF, 0 LOP, 0 false pointer events and 6,168 counter reads equal | `make test` |
 | Target 2: AIS-P and RDI within the table's bounds | `alt_ais_ptr`, `ndf_after_justification`, `ci_corrupt_192c`, `reset_rx` and `reset_tx` pass against the model in CI, and `lof_under_aisl` (one run with the events on a SONET and an SDH port) in `make regress`. `lof_alone` (LOF without AIS-L on a SONET and an SDH port, in `make regress`) passes when run alone. `directed_ptr`, `rx_dec_h3` and `ais_timing_sweep`, now in `make regress`, passed when run with the `aoh_hoptr` RAM move, and these figures of `ais_timing_sweep` come from its run before the move: 548 LOP-P declarations, 537 of them within 400 cycles of the transmit H1 of the output head that carries them, reach every offset from 0 to 399 cycles before it, every one with all-ones H1H2 at the first or second H1 (at the first from 139 cycles before it) and the first all-ones byte at most 1.33 µs after declaration | `make test`, `make regress` |
 | Target 3: ±100 ppm, 256 frames | +100,−100 ppm (seed 13): no slip, 28,224 transmit decrements, every one of 768 heads within one justification of the model's ideal store (27,456 sent against 27,648), and the run passes. −100,+100 ppm (seed 14): no slip, 29,952 transmit increments, and the 768 tracked heads sent exactly the 29,184 justifications of the ideal store | `make test` |
@@ -195,10 +195,10 @@ are pessimistic and speeds are given per CPU second.
 | Per-slot state in RAM | `aoh_hoptr` 354,188 → 64,862 cells, 100,353 → 14,826 flops, 0 → 32 macros, 50,930 → 15,755 µm², +19 → +36 ps by the layout estimate. `aoh_hopoh` 449,257 → 115,002 cells, 135,203 → 27,278 flops, 102 → 150 macros, 93,565 → 54,038 µm², +39 → +22 ps. `aoh_bermon` 434,612 → 141,858 cells, 121,275 → 23,973 flops, 76 → 108 macros, 81,149 → 43,392 µm², +16 → +20 ps. Each run synthesized the one unit before and after its move; the unit tests of the three units pass in the default and the macro build. Since every deep table is tiled from the 64-word register file, the three units hold 32, 252 and 148 macros | `make synth UNITS=UNIT`, `make test-units-macros` |
 | Formal proofs | `afifo` (lost, duplicated or reordered words, overrun, leaving bound) in full and under resets of either side through the reset crossing (no word of an earlier reset read) to 40 steps on two clocks and 60 cycles on one clock, `ptr_fsm` (LOP from alternating AIS and normal pointers, NDF after a justification) in full, `rst_xing` (other half at rest since the last reset before either half is released, no request taking an earlier acknowledge, release within 16 and 18 cycles of a lone reset and 27 and 28 of a repeated one) in full on one clock, the release and request checks to 40 steps on two clocks and the 2- and 3-edge bounds in full on two clocks, with up to three edges of one clock between edges of the other, `csr` (one response per access within 37 cycles, SLVERR in receive reset, no late answer taken) to 80 cycles on one clock, every cover reached: 20 passed, 0 failed in 238.0 CPU s with the `es` and `xc` sets | `make formal` |
 | Mutants | 30 rows in `dv/mutants/mutants.tsv`. The per-slot RAM move removed the lines of rows 6, 8, 10, 12 and 26, and rows 32 to 36 were drawn in their place with the table's draw. Each row is killed by the unit test its row names, or is row 22, proved equivalent by its eqy proof, or row 3, waived with its reason. Row 36 survived every hoptr test and is killed by the new test `hoptr/h1_in_sweep/1` | `make mutants`, `make test` in `bash .ci/run` |
-| Unit test, proof and mutant CPU time | 1,040 CPU s for the 165 unit tests of `make test` (223 s of them for the 16 `esgen` tests and 139 s for the 9 `lo` tests), 376 CPU s for `make formal` and 257 CPU s for the 30 mutants in the last CI run. Each mutant runs the one test its row names and elaborates the design in slang before it | `bash .ci/run` |
-| Harness speed | The 256-frame runs of the last CI ran at 7,930 and 8,090 receive cycles per CPU second and the 96-frame run at 7,710, with eight jobs beside each other and a coverage run on the same machine, against 7,990 and 7,630 before the per-slot RAM move | `bash .ci/run` |
+| Unit test, proof and mutant CPU time | 1,256 CPU s for the 168 unit tests of `make test` (248 s of them for the 18 `esgen` tests, 210 s for the 20 `hoptr` tests and 160 s for the 9 `lo` tests), 537 CPU s for `make formal` and 316 CPU s for the 30 mutants in the last CI run. Each mutant runs the one test its row names and elaborates the design in slang before it | `bash .ci/run` |
+| Harness speed | The 256-frame runs of the last CI ran at 8,265 and 8,250 receive cycles per CPU second and the 96-frame run at 7,496, with eight jobs beside each other on an otherwise idle machine | `bash .ci/run` |
 | Regression | On commit `9599fb0` with two jobs: 361 of 363 jobs passed, `lof_alone` failed as a known failure and mutant row 29 failed because its RTL line had moved, in 10,307 s of wall time and 22,342 CPU seconds, of which 14,028 s were top-level runs. Both are mended since: `lof_alone` passes against the corrected model, and row 29 follows its line and is killed by its test. The two-slot replay of this log with the arguments of `bash .ci/run` gave 5,097 s (85 minutes), over the 75-minute limit, and 4,374 s (73 minutes) after five top-level runs moved to `make regress` | `make regress JOBS=2` |
-| CI | 222 passed, 0 failed, no known failures, in 1,712 s of wall time and 9,019 s of CPU time in one pool of 8 jobs on a clean clone, on a machine shared with a coverage run: top-level runs 6,684 s, unit tests 1,040 s, builds 593 s, proofs 376 s, mutants 257 s, lint and synthesis lint 69 s. The pool's replay on two slots gave 4,511 s (75.2 minutes). Three runs have moved to `make regress` since (424 CPU s), and the replay of the same log with the present lists gives 4,299 s (72 minutes). Before the proofs and the per-slot table runs joined CI, `bash .ci/run` was run on two cores (`taskset -c 0,1`) in a clean clone of the split suite: 200 passed in 4,442 s (74 minutes) of wall time and 7,229 s of CPU time, with other work on the same cores, and its replay gave 3,616 s (60 minutes) | `bash .ci/run` |
+| CI | 217 passed, 0 failed, no known failures, in 1,359 s of wall time and 7,922 s of CPU time in one pool of 8 jobs on a clean clone with an empty home folder: top-level runs 5,020 s, unit tests 1,256 s, builds 707 s, proofs 537 s, mutants 316 s, lint and synthesis lint 87 s. The pool's replay on two slots gave 3,962 s (66 minutes), against the 75-minute limit. Before the proofs and the per-slot table runs joined CI, `bash .ci/run` was run on two cores (`taskset -c 0,1`) in a clean clone of the split suite: 200 passed in 4,442 s (74 minutes) of wall time and 7,229 s of CPU time, with other work on the same cores, and its replay gave 3,616 s (60 minutes) | `bash .ci/run` |
 
 ## Repository layout
 
