@@ -168,7 +168,8 @@ Failing netlist checks
        and 15.4 GB at its peak. The reference holds 93,684 stores and the
        netlist 90,448, so synthesis removed or merged about 3,200 registers
        that the proof must match by other means. A longer budget
-       (``tools/eqcheck.py --budget``) was not tried for want of time. An
+       (``tools/README.rst``, equivalence section) was not tried for want of
+       time. An
        undecided proof fails the check.
 
 Every other routed unit netlist is proved equal to its RTL, and every unit
