@@ -763,14 +763,7 @@ bool Model::ais_excused(int tx_port, int tx_slot) const {
   const int port = port_of(slot);
   if (port != tx_port && !transmit_running(tx_port)) return true;
   if (sncp_->changed_recently(tx_slot, tx_cycle_) || sncp_->local(tx_slot, tx_cycle_)) return true;
-  const double now = tx_time(tx_cycle_);
-  const double window = 3 * kFrameNs;
-  if (rx_in_reset_ || rx_expect_frames_[slot] > 0 || rx_port_failed_[port]) return true;
-  if (rx_ports_[port]->ones_now(slot)) return true;
-  if (now - rx_expect_seen_ns_[slot] < window || now - rx_ones_seen_ns_[slot] < window) return true;
-  if (rx_reset_end_ && now - rx_time(rx_reset_end_) < window) return true;
-  if (tx_reset_end_ && now - tx_time(tx_reset_end_) < window) return true;
-  return (rx_slot_flags_[slot] & kDefectFlags) != 0;
+  return may_send_ones(slot);
 }
 
 // An input may be sending all ones around any AIS action, all-ones payload and resets
