@@ -15,6 +15,7 @@ rtl/if/aoh_lo_drop_if.sv
 rtl/if/aoh_lo_add_if.sv
 rtl/if/aoh_vt_ca_if.sv
 rtl/common/aoh_sync.sv
+rtl/common/aoh_rst_xing_half.sv
 rtl/common/aoh_rst_xing.sv
 rtl/common/aoh_afifo.sv
 rtl/common/aoh_ram_1p.sv

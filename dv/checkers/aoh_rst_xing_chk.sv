@@ -7,8 +7,8 @@ module aoh_rst_xing_chk (
     input logic       rst_b_n,
     input logic       xrst_a_n,
     input logic       xrst_b_n,
-    input logic [2:0] phase_a,
-    input logic [2:0] phase_b,
+    input logic [1:0] state_a,
+    input logic [1:0] state_b,
     input logic [1:0] state_b_seen_a,
     input logic [1:0] state_a_seen_b
 );
@@ -122,8 +122,8 @@ module aoh_rst_xing_chk (
   logic [1:0] shown_a;
   logic [1:0] shown_b;
 
-  assign request_a = phase_a[2:1] == 2'b11;
-  assign request_b = phase_b[2:1] == 2'b11;
+  assign request_a = state_a == 2'b11;
+  assign request_b = state_b == 2'b11;
   assign shown_a = number_a + 2'(request_a && !request_a_last);
   assign shown_b = number_b + 2'(request_b && !request_b_last);
 
@@ -205,8 +205,8 @@ bind aoh_rst_xing aoh_rst_xing_chk u_rst_xing_chk (
     .rst_b_n (rst_b_n),
     .xrst_a_n      (xrst_a_n),
     .xrst_b_n      (xrst_b_n),
-    .phase_a       (phase_a),
-    .phase_b       (phase_b),
+    .state_a       (state_a),
+    .state_b       (state_b),
     .state_b_seen_a(state_b_seen_a),
     .state_a_seen_b(state_a_seen_b)
 );

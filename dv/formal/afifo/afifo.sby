@@ -33,9 +33,9 @@ reset_cover: smtbmc yices
 [script]
 prove: read_slang aoh_sync.sv aoh_afifo.sv aoh_afifo_formal.sv --top aoh_afifo_formal
 cover: read_slang aoh_sync.sv aoh_afifo.sv aoh_afifo_formal.sv --top aoh_afifo_formal
-reset: read_slang aoh_sync.sv aoh_rst_xing.sv aoh_afifo.sv aoh_clock_ratio.sv aoh_afifo_reset_formal.sv --top aoh_afifo_reset_formal
-reset_one: read_slang aoh_sync.sv aoh_rst_xing.sv aoh_afifo.sv aoh_clock_ratio.sv aoh_afifo_reset_formal.sv --top aoh_afifo_reset_formal
-reset_cover: read_slang aoh_sync.sv aoh_rst_xing.sv aoh_afifo.sv aoh_clock_ratio.sv aoh_afifo_reset_formal.sv --top aoh_afifo_reset_formal
+reset: read_slang aoh_sync.sv aoh_rst_xing_half.sv aoh_rst_xing.sv aoh_afifo.sv aoh_clock_ratio.sv aoh_afifo_reset_formal.sv --top aoh_afifo_reset_formal
+reset_one: read_slang aoh_sync.sv aoh_rst_xing_half.sv aoh_rst_xing.sv aoh_afifo.sv aoh_clock_ratio.sv aoh_afifo_reset_formal.sv --top aoh_afifo_reset_formal
+reset_cover: read_slang aoh_sync.sv aoh_rst_xing_half.sv aoh_rst_xing.sv aoh_afifo.sv aoh_clock_ratio.sv aoh_afifo_reset_formal.sv --top aoh_afifo_reset_formal
 prove: prep -top aoh_afifo_formal
 cover: prep -top aoh_afifo_formal
 reset: prep -top aoh_afifo_reset_formal
@@ -44,6 +44,7 @@ reset_cover: prep -top aoh_afifo_reset_formal
 
 [files]
 ../../../rtl/common/aoh_sync.sv
+../../../rtl/common/aoh_rst_xing_half.sv
 ../../../rtl/common/aoh_rst_xing.sv
 ../../../rtl/common/aoh_afifo.sv
 ../lib/aoh_clock_ratio.sv

@@ -164,8 +164,8 @@ module aoh_rst_xing_formal #(
   logic [1:0] taken_by_b = '0;
   logic [1:0] taken_by_a = '0;
 
-  assign request_a = u_dut.phase_a[2:1] == 2'b11;
-  assign request_b = u_dut.phase_b[2:1] == 2'b11;
+  assign request_a = u_dut.state_a == 2'b11;
+  assign request_b = u_dut.state_b == 2'b11;
   assign shown_a = number_a + 2'(request_a && !request_a_last);
   assign shown_b = number_b + 2'(request_b && !request_b_last);
 
@@ -253,8 +253,8 @@ module aoh_rst_xing_formal #(
       cover (started && release_a && release_b && episode_a == 2'd3);
       cover (started && wait_a == 3'(SEEN_BOUND_A));
       cover (started && wait_b == 3'(SEEN_BOUND_B));
-      cover (started && drop_a && u_dut.phase_a == 3'b100);
-      cover (started && drop_b && u_dut.phase_b == 3'b100);
+      cover (started && drop_a && u_dut.u_half_a.phase == 3'b100);
+      cover (started && drop_b && u_dut.u_half_b.phase == 3'b100);
     end else begin
       cover (started && quiet && lone_a && since == 5'(LONE_A_SELF - 1) && !xrst_a_n);
       cover (started && quiet && lone_a && since == 5'(LONE_A_PEER - 1) && !xrst_b_n);

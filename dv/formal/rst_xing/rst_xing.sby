@@ -34,16 +34,17 @@ cover: smtbmc yices
 time_cover: smtbmc yices
 
 [script]
-prove: read_slang aoh_sync.sv aoh_rst_xing.sv aoh_clock_ratio.sv aoh_rst_xing_formal.sv --top aoh_rst_xing_formal -G CHECK=0
-bound: read_slang aoh_sync.sv aoh_rst_xing.sv aoh_clock_ratio.sv aoh_rst_xing_formal.sv --top aoh_rst_xing_formal -G CHECK=1
-bmc: read_slang aoh_sync.sv aoh_rst_xing.sv aoh_clock_ratio.sv aoh_rst_xing_formal.sv --top aoh_rst_xing_formal -G CHECK=0
-cover: read_slang aoh_sync.sv aoh_rst_xing.sv aoh_clock_ratio.sv aoh_rst_xing_formal.sv --top aoh_rst_xing_formal -G CHECK=0
-time: read_slang aoh_sync.sv aoh_rst_xing.sv aoh_clock_ratio.sv aoh_rst_xing_formal.sv --top aoh_rst_xing_formal -G CHECK=2
-time_cover: read_slang aoh_sync.sv aoh_rst_xing.sv aoh_clock_ratio.sv aoh_rst_xing_formal.sv --top aoh_rst_xing_formal -G CHECK=2
+prove: read_slang aoh_sync.sv aoh_rst_xing_half.sv aoh_rst_xing.sv aoh_clock_ratio.sv aoh_rst_xing_formal.sv --top aoh_rst_xing_formal -G CHECK=0
+bound: read_slang aoh_sync.sv aoh_rst_xing_half.sv aoh_rst_xing.sv aoh_clock_ratio.sv aoh_rst_xing_formal.sv --top aoh_rst_xing_formal -G CHECK=1
+bmc: read_slang aoh_sync.sv aoh_rst_xing_half.sv aoh_rst_xing.sv aoh_clock_ratio.sv aoh_rst_xing_formal.sv --top aoh_rst_xing_formal -G CHECK=0
+cover: read_slang aoh_sync.sv aoh_rst_xing_half.sv aoh_rst_xing.sv aoh_clock_ratio.sv aoh_rst_xing_formal.sv --top aoh_rst_xing_formal -G CHECK=0
+time: read_slang aoh_sync.sv aoh_rst_xing_half.sv aoh_rst_xing.sv aoh_clock_ratio.sv aoh_rst_xing_formal.sv --top aoh_rst_xing_formal -G CHECK=2
+time_cover: read_slang aoh_sync.sv aoh_rst_xing_half.sv aoh_rst_xing.sv aoh_clock_ratio.sv aoh_rst_xing_formal.sv --top aoh_rst_xing_formal -G CHECK=2
 prep -top aoh_rst_xing_formal
 
 [files]
 ../../../rtl/common/aoh_sync.sv
+../../../rtl/common/aoh_rst_xing_half.sv
 ../../../rtl/common/aoh_rst_xing.sv
 ../lib/aoh_clock_ratio.sv
 aoh_rst_xing_formal.sv

@@ -14,6 +14,7 @@ rtl/if/aoh_sfsd_if.sv
 rtl/if/aoh_vt_evt_if.sv
 rtl/if/aoh_vt_ca_if.sv
 rtl/common/aoh_sync.sv
+rtl/common/aoh_rst_xing_half.sv
 rtl/common/aoh_rst_xing.sv
 rtl/common/aoh_afifo.sv
 rtl/common/aoh_ram_1r1w.sv

@@ -7,6 +7,7 @@ rtl/if/aoh_tx_stream_if.sv
 rtl/if/aoh_tx_ca_if.sv
 rtl/if/aoh_es_rd_if.sv
 rtl/common/aoh_sync.sv
+rtl/common/aoh_rst_xing_half.sv
 rtl/common/aoh_rst_xing.sv
 rtl/common/aoh_afifo.sv
 rtl/common/aoh_ram_1r1w.sv
