@@ -300,6 +300,122 @@ task automatic wait_before_h1(input int cycles);
   end while (index != target);
 endtask
 
+// AIS-P on every slot of an STS-192c group, raised at a random point before the head's H1
+task automatic test_ais_192c();
+  localparam int TRIALS = 4;
+  int head_l;
+  int head_r;
+  int group_slots;
+  int forced_late;
+  int members_wrong;
+  int all_ones_h1;
+  int ndf_before;
+  bit head_ones;
+  start(3);
+
+  // Find the first STS-192c head of the map
+  head_l = -1;
+  head_r = -1;
+  for (int l = LANES - 1; l >= 0; l--) begin
+    for (int r = ROUNDS - 1; r >= 0; r--) begin
+      if (is_head(l, r) && slot_type(l, r) == CT_STS192C) begin
+        head_l = l;
+        head_r = r;
+      end
+    end
+  end
+  if (head_l < 0 || head_r != 0) begin
+    $error("no STS-192c head at round 0 in the map");
+    errors++;
+    return;
+  end
+  group_slots = 0;
+  for (int l = 0; l < LANES; l++) begin
+    for (int r = 0; r < ROUNDS; r++) begin
+      if (head_lane_of(l, r) == head_l && head_round_of(l, r) == head_r) group_slots++;
+    end
+  end
+  $display("%0t: STS-192c head at slot %0d with %0d slots", $time, slot_of(head_l, head_r),
+           group_slots);
+  checks_on();
+
+  for (int trial = 0; trial < TRIALS; trial++) begin
+    int lead;
+    lead = $urandom_range(400, 1);
+    wait_before_h1(lead);
+
+    // Write the flags between edges, because a loop of non-blocking writes can be lost in Verilator
+    @(negedge tx_clk);
+    for (int l = 0; l < LANES; l++) begin
+      for (int r = 0; r < ROUNDS; r++) begin
+        if (head_lane_of(l, r) == head_l && head_round_of(l, r) == head_r) ca.ca[l][r].ais = 1'b1;
+      end
+    end
+    $display("%0t: trial %0d, AIS-P on the group about %0d cycles before the head's H1", $time,
+             trial, lead);
+
+    // Check the group's bytes for three frames
+    forced_late = 0;
+    members_wrong = 0;
+    all_ones_h1 = 0;
+    head_ones = 1'b0;
+    for (int c = 0; c < 3 * CYCLES_PER_FRAME; c++) begin
+      int round;
+      @(posedge tx_clk);
+      round = int'(tx.tt.round);
+      for (int lane = 0; lane < LANES; lane++) begin
+        bit member;
+        int value;
+        if (head_lane_of(lane, round) != head_l || head_round_of(lane, round) != head_r) continue;
+        member = !(lane == head_l && round == head_r);
+        value  = int'(tx.data[lane]);
+        if (c >= 2 && tx.spe[lane] && !tx.ais[lane]) forced_late++;
+        if (tx.tt.row == 4'd3 && tx.tt.col == 7'd0 && !member) begin
+          head_ones = (value == 8'hFF);
+          if (head_ones) all_ones_h1++;
+        end
+        if (tx.tt.row == 4'd3 && tx.tt.col <= 7'd1 && member && head_ones && value != 8'hFF) begin
+          members_wrong++;
+        end
+      end
+    end
+    $display("%0t: %0d bytes not forced, %0d all-ones head H1 of 3, %0d member H1H2 not all ones",
+             $time, forced_late, all_ones_h1, members_wrong);
+    if (forced_late != 0) begin
+      $error("%0d group bytes not forced after the AIS-P record", forced_late);
+      errors++;
+    end
+    if (all_ones_h1 < 2) begin
+      $error("head H1 not all ones from the next frame (%0d of 3)", all_ones_h1);
+      errors++;
+    end
+    if (members_wrong != 0) begin
+      $error("%0d member H1H2 bytes not all ones in an AIS frame", members_wrong);
+      errors++;
+    end
+    if (!mon_ais[head_l][head_r]) begin
+      $error("head not in AIS-P at the end of the trial");
+      errors++;
+    end
+
+    // Release and expect one more AIS frame, then a single NDF
+    ndf_before = mon_ndf[head_l][head_r];
+    @(negedge tx_clk);
+    for (int l = 0; l < LANES; l++) begin
+      for (int r = 0; r < ROUNDS; r++) ca.ca[l][r].ais = 1'b0;
+    end
+    wait_frames(3);
+    $display("%0t: %0d NDF after AIS-P ended", $time, mon_ndf[head_l][head_r] - ndf_before);
+    if (mon_ndf[head_l][head_r] != ndf_before + 1) begin
+      $error("no single NDF after AIS-P ended");
+      errors++;
+    end
+  end
+  checks_on();
+  wait_frames(2);
+  check_clean("after AIS-P on the STS-192c");
+endtask
+
 // AIS-P raised at every offset of the last 400 cycles before the transmit H1
 task automatic test_ais_sweep();
   localparam int FIRST_LANE = 8;
@@ -1004,6 +1120,7 @@ task automatic run_test(input string name);
     "ais": test_ais();
     "port_lost": test_port_lost();
     "ais_sweep": test_ais_sweep();
+    "ais_192c": test_ais_192c();
     "rx_ndf": test_rx_ndf();
     "rx_just": test_rx_just();
     "rx_reset": test_rx_reset();
