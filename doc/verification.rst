@@ -1522,9 +1522,11 @@ no coverage point, so an entry cannot outlive its code.
 
 The coverage build of the harness runs about 3.6 times slower than the normal
 build (about 1,800 receive cycles per CPU second, or 18 CPU s a frame), so the
-top-level runs of the list are short, and the unit tests, which reach the
-corners of each unit, carry most of the figures. The list holds five runs of
-100 frames in all: the scenario ``port_pointer_defects`` (40 frames), which
+top-level runs of the list are mostly short, and the unit tests, which reach
+the corners of each unit, carry most of the figures. The list holds seven runs
+of 269 frames in all. The two longest start first: ``path_defects`` seed 52
+(103 frames) for TIM-P and ``lof_alone`` (66 frames) for LOF, about 30 and 19
+CPU minutes. The others are the scenario ``port_pointer_defects`` (40 frames), which
 raises and clears LOS, OOF, AIS-L, RDI-L, AIS-P, LOP-P, AIS-C and LOP-C and
 makes an increment, a decrement and an NDF on a SONET and an SDH port,
 ``path_defects`` seed 51 (36 frames) for the label, G1 and H4 defects, the two
