@@ -73,17 +73,20 @@ the last ``make coverage`` missed are listed here with their reason.
    * - Point
      - Reason
    * - ``top_lof``
-     - LOF takes 25 frames to declare and 25 to clear. The runs that raise
-       it are long, ``lof_alone`` with 66 frames and ``lof_under_aisl`` with
-       84. At the 17 CPU s a frame that ``path_defects`` took in the coverage
-       build, that is about 19 and 24 CPU minutes, so neither is in
-       ``dv/coverage/runs.list``.
+     - LOF takes 25 frames to declare and 25 to clear, so the runs that
+       raise it are long. ``lof_alone`` (66 frames, about 19 CPU minutes in
+       the coverage build) has since been added to ``dv/coverage/runs.list``.
+       It has not yet run in the coverage build, so the point is counted at
+       the next full ``make coverage``.
    * - ``top_tim_p``
      - TIM-P on a 16-byte trace is raised at frame 52 and cleared at frame 100
        of ``path_defects`` seed 52 (103 frames, about 30 CPU minutes in the
-       coverage build). The list has the 36-frame run (seed 51), which ends
-       before TIM-P is raised. TIM-P of both trace formats is counted in
-       ``dv/tb/hopoh`` (``hopoh_tim_16``, ``hopoh_tim_64``).
+       coverage build). The list had only the 36-frame run (seed 51), which
+       ends before TIM-P is raised. Seed 52 has since been added to
+       ``dv/coverage/runs.list`` as its first run. It has not yet run in the
+       coverage build, so the point is counted at the next full ``make
+       coverage``. TIM-P of both trace formats is counted in ``dv/tb/hopoh``
+       (``hopoh_tim_16``, ``hopoh_tim_64``).
    * - ``hoptr_lop_p``, ``hoptr_lop_ndf``, ``hoptr_ais_c``, ``hoptr_lop_c``
      - The empty bins (LOP-P entry under the 8-of-10 vote rule, LOP-P from a
        run of NDF enables, AIS-C of an STS-192c and LOP-C entry of an
@@ -94,14 +97,27 @@ the last ``make coverage`` missed are listed here with their reason.
        errors in a 3-frame window, above the 1,200 that its errors can reach,
        so line EXC was never raised. The threshold is now 500, and ``excdeg``
        seeds 15 (SONET) and 25 (SDH) pass in the simulator with 3 and 24 line
-       EXC entries. The bermon testbench takes 1,605 CPU s to build in
-       Verilator and was not built again after the change, so the point is
-       counted at the next run of the ``bermon`` part.
+       EXC entries. These are the ``excdeg`` seeds of
+       ``dv/coverage/units.list``. A copy of the testbench that prints each
+       line EXC edge showed in the simulator that seed 15 also leaves line
+       EXC three times and seed 25 leaves it 20 times, so together they fill
+       all four bins (entry and exit on SONET and on SDH). The bermon
+       testbench takes 1,605 CPU s to build in Verilator and was not built
+       again after the change, so the point is counted at the next full
+       ``make coverage``. Note that the two simulators draw different random
+       numbers from the same seed, so the counts in Verilator may differ.
    * - ``ptrgen_ais``
      - No esgen test of the list sent AIS-P on an STS-192c head, so the
-       ``sts192c`` bin is empty. The other five sizes are hit. The bin was
-       found empty when the run ended, and no test has been added for it
-       yet.
+       ``sts192c`` bin is empty. The other five sizes are hit. The esgen test
+       ``ais_192c`` has since been added to the coverage list with seeds 1
+       (4 × STS-192) and 2 (1 × STS-768). It raises AIS-P on every slot of an
+       STS-192c group four times. Both seeds pass in the simulator (``make
+       test-units UNITS=esgen UNIT_LISTS="tests.list regress.list"``). A run
+       of ``dv/coverage/coverage.py`` with the options of ``make coverage``
+       and a list of only ``ais_192c`` (both seeds), ``ais`` seed 1 and
+       ``port_lost`` seed 1 passed every test and hit all six bins, with 4
+       hits of ``sts192c`` from each ``ais_192c`` seed. The point itself is
+       counted at the next full ``make coverage``.
    * - SNCP switch causes at the top level
      - The harness counts no selector switch by its defect (AIS-P, LOP-P, port
        failure, EXC, DEG), because the model keeps its switch decisions to
