@@ -52,6 +52,7 @@ int ais_member[CT_STS768C+1];
 int lop_member[CT_STS768C+1];
 int ndf_from[2] = '{-1, -1};
 int rule_pointer[2];
+int rule_invalid[2];
 
 // Pick the first two members of each group size in the map
 function automatic void pick_members();
@@ -65,6 +66,23 @@ function automatic void pick_members();
     if (ais_member[t] < 0) ais_member[t] = s;
     else if (lop_member[t] < 0) lop_member[t] = s;
   end
+endfunction
+
+// Pick an offset out of range that votes neither way against the active offset. An offset out
+// of range is still an increment or decrement when the I/D vote holds, so 1000 alone would be
+// an increment against a pointer of 266.
+function automatic int invalid_offset(input int active);
+  for (int k = 0; k < CI_OFFSET - MAX_OFFSET - 1; k++) begin
+    int offset;
+    bit votes;
+    offset = MAX_OFFSET + 1 + (BAD_OFFSET - MAX_OFFSET - 1 + k) % (CI_OFFSET - MAX_OFFSET - 1);
+    votes  = 0;
+    for (int rule = 0; rule < 2; rule++) begin
+      votes |= pointer_vote(offset, active, rule, 1) || pointer_vote(offset, active, rule, 0);
+    end
+    if (!votes) return offset;
+  end
+  return -1;
 endfunction
 
 // Transmitter of a head
@@ -431,7 +449,12 @@ function automatic void choose_words(input int f);
             words[s] = dec_word(s, rule_pointer[i]);
             rule_pointer[i] = (rule_pointer[i] + MAX_OFFSET) % (MAX_OFFSET + 1);
           end
-          if (f >= 20 && f <= 27) words[s] = {4'b0110, ss_bits(s), 10'(BAD_OFFSET)};
+          if (f == 20) begin
+            rule_invalid[i] = invalid_offset(rule_pointer[i]);
+            $display("[%0t] %s: slot %0d offset %0d, invalid offset %0d", $time, test_name, s,
+                     rule_pointer[i], rule_invalid[i]);
+          end
+          if (f >= 20 && f <= 27) words[s] = {4'b0110, ss_bits(s), 10'(rule_invalid[i])};
         end
 
         // Start 8 NDF enables in the frame after the LOP window restarts, so that the window
@@ -878,7 +901,8 @@ function automatic void final_checks();
           expect_record(8, RULE_HEADS[i], NDF, "NDF enable leaves AIS-P");
           expect_record(12, RULE_HEADS[i], INC, "increment");
           expect_record(16, RULE_HEADS[i], DEC, "decrement");
-          expect_record(26, RULE_HEADS[i], QUIET, "7 invalid pointers");
+          if (rule_invalid[i] < 0) fail($sformatf("no invalid offset for slot %0d", RULE_HEADS[i]));
+          for (int f = 20; f <= 26; f++) expect_record(f, RULE_HEADS[i], QUIET, "invalid pointer");
           expect_record(27, RULE_HEADS[i], LOP, "LOP-P after 8 invalid pointers");
           expect_record(30, RULE_HEADS[i], NDF, "third equal new pointer leaves LOP-P");
         end
