@@ -39,26 +39,32 @@ The requirement is 90% of the lines and of the branches of every unit. The
 last ``make coverage`` measured every unit at 90% or more (README, "Measured
 results"), with no line excluded. Most branches that no run reaches are the
 saturation arms of counters, which the hardware reaches, so they stay counted.
-The target still fails, because one run of the list fails in the Verilator
-build and writes no data.
+That run did not meet the target, because hoptr ``defect_edges`` seed 1
+failed in the Verilator build and wrote no data.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 24 76
+The failure came from the test's stimulus, not from the RTL or from
+Verilator. The rule heads were sent offset 1000 as an invalid pointer in frames
+20 to 27. An offset out of range is still an increment or decrement when the
+I/D vote against the active offset holds (``doc/interface/hoptr.rst``,
+"Pointer word"), and the active offset of each head is drawn from the random
+stream, which differs between the two simulators. In the Verilator build seed 1
+drew offset 266 for slot 129, against which 1000 is an increment under the
+8-of-10 rule, and 749 for slot 137, against which it is a decrement. For slot
+129 the RTL and the model both accepted the increment in frame 20 and entered
+LOP-P in frame 28, so only the fixed expectation of frame 27 failed. The run
+stopped at that error, before slot 137 was checked. The test now sends the
+first offset from 1000 on that is out of range and votes neither way under
+either rule, and it expects a quiet record in frames 20 to 26. The RTL is
+unchanged.
 
-   * - Run
-     - Reason
-   * - hoptr ``defect_edges`` seed 1
-     - Fails in the Verilator build of the coverage run and passes in the
-       simulator. On the 4 × STS-192 line, head slot 129 (lane 1, round 8) is
-       sent an all-ones H1H2 in frames 5 to 7, an NDF in frame 8, an increment
-       in frame 12, a decrement in frame 16 and 8 invalid pointer words
-       (offset out of range) in frames 20 to 27. The test expects LOP-P in the
-       record of frame 27. Verilator gives the record ``000000`` there
-       (expected ``010000``) and the run stops at that first error. Whether
-       the testbench, which fixes frame 27 for this slot while it takes the
-       NDF heads from its model's LOP window, Verilator's two-state start or
-       the RTL differs was not examined. Seed 2 (1 × STS-768) passes.
+``defect_edges`` seeds 1 and 2 pass in the Verilator build and in the
+simulator, and all 20 hoptr unit tests pass in the simulator
+(``make test-units UNITS=hoptr``). ``make coverage COV_PARTS=hoptr`` built the
+hoptr testbench again, and all 8 hoptr runs of the list passed and wrote data.
+The hoptr part alone gives 92.4% of the lines and 93.9% of the branches of
+``hoptr``. A full ``make coverage`` has not been run since, so the figures of
+all parts together, and with them the target, are not yet measured with the
+mended test.
 
 Cover points
 ------------
@@ -87,8 +93,11 @@ the last ``make coverage`` missed are listed here with their reason.
    * - ``hoptr_lop_p``, ``hoptr_lop_ndf``, ``hoptr_ais_c``, ``hoptr_lop_c``
      - The empty bins (LOP-P entry under the 8-of-10 vote rule, LOP-P from a
        run of NDF enables, AIS-C of an STS-192c and LOP-C entry of an
-       STS-48c) are made by hoptr ``defect_edges`` seed 1 only, which fails in
-       the Verilator build (above) and writes no data.
+       STS-48c) are made by hoptr ``defect_edges`` seed 1 only, which failed
+       in the Verilator build and wrote no data. The test is mended
+       ("Coverage below target"), and ``make coverage COV_PARTS=hoptr`` hits
+       all four points and every other hoptr point of the test plan. They are
+       counted in the full figures at the next full run.
    * - ``pm_exc_line``
      - The bermon ``excdeg`` test set the line EXC threshold to 1,500 B2
        errors in a 3-frame window, above the 1,200 that its errors can reach,
