@@ -1161,6 +1161,7 @@ module tb_bermon;
 
 `include "vt_tests.svh"
 `include "ram_tests.svh"
+`include "meet_tests.svh"
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "counts";
@@ -1201,6 +1202,8 @@ module tb_bermon;
       "reset_sweep": test_reset_sweep();
       "reset_values": test_reset_values();
       "restart": test_restart();
+      "visit_meet": test_visit_meet();
+      "sweep_meet": test_sweep_meet();
       default:  fail($sformatf("unknown test %s", test_name));
     endcase
 
