@@ -344,6 +344,7 @@ module tb_hoptr;
   endfunction
 
   `include "hoptr_tests.svh"
+  `include "ram_tests.svh"
 
   // Run the model over one frame
   function automatic void model_frame();
@@ -524,6 +525,7 @@ module tb_hoptr;
                    test_name, frame, checked_bytes, checked_records, errors);
         end
         choose_words(frame);
+        table_test_words(frame);
         model_frame();
         if (trace_slot >= 0) begin
           $display("[%0t] %s: frame %0d slot %0d word %04x expected record %06b", $time, test_name,
@@ -531,6 +533,7 @@ module tb_hoptr;
         end
       end
       mid_frame_actions(cycle);
+      table_test_actions(cycle);
       drive(cycle);
     end
   endtask
@@ -579,7 +582,7 @@ module tb_hoptr;
     end
     for (int i = 0; i <= LATENCY; i++) data_history[i] = '0;
 
-    configure_test();
+    if (!configure_table_test()) configure_test();
     sweep_end = reset_end + SWEEP_CYCLES;
     for (int p = 0; p < PORTS; p++) begin
       cfg.std[p] = sdh_port[p] ? STD_SDH : STD_SONET;
@@ -592,9 +595,11 @@ module tb_hoptr;
     fork
       run_stream();
       register_actions();
+      table_test_registers();
     join
 
     final_checks();
+    table_final_checks();
     $display("[%0t] %s: %0d bytes (%0d SPE, %0d J1, %0d POH) checked", $time, test_name,
              checked_bytes, marked_bytes, j1_count, poh_count);
     $display("[%0t] %s: %0d records checked, %0d with AIS, %0d with LOP, %0d pointer events",
