@@ -736,8 +736,38 @@ module tb_hopoh;
   longint meet_ack_at;
   int meet_done[2][2];
 
+  // Wider meets: every POH byte that updates a counter or the status, and SLOT_CFG writes
+  localparam int MEET_KINDS = 6;
+  localparam int MEET_ROWS[MEET_KINDS] = '{1, 3, 2, 3, 5, 2};
+  localparam int MEET_BASE[MEET_KINDS] = '{B3_BASE, REI_BASE, STATUS_BASE, STATUS_BASE,
+                                           STATUS_BASE, CFG_BASE};
+  localparam string MEET_NAME[MEET_KINDS] = '{"B3_COUNT at B3", "REI_COUNT at G1",
+                                              "SLOT_STATUS at C2", "SLOT_STATUS at G1",
+                                              "SLOT_STATUS at H4", "SLOT_CFG write at C2"};
+  bit meet_wide;
+  int meet_kind;
+  byte_t meet_label;
+  int meet_wide_done[MEET_KINDS][2];
+
+  // Restarts of one port while its traffic runs
+  bit restart_live;
+  longint live_restarts[$];
+
   task automatic meet_plan(int slot);
     longint target;
+    if (meet_wide) begin
+      byte_t labels_set[4] = '{8'h01, 8'h02, 8'h04, 8'h13};
+      if (meet_slot >= 0 || frame_now >= frames - 2) return;
+      meet_kind = $urandom_range(0, MEET_KINDS - 1);
+      meet_status = meet_kind >= 2;
+      meet_before = 1'($urandom_range(0, 1));
+      meet_label = labels_set[$urandom_range(0, 3)];
+      target = cycle_count + 64'(MEET_ROWS[meet_kind] * ROW_CYCLES);
+      meet_req_at = target - (meet_before ? 46 : 45);
+      meet_ack_at = meet_before ? target - 43 : target + 5;
+      meet_slot = slot;
+      return;
+    end
     if (!meet_on || meet_slot >= 0 || frame_now >= frames - 2 || $urandom_range(0, 7) != 0) return;
     meet_status = 1'($urandom_range(0, 1));
     meet_before = 1'($urandom_range(0, 1));
@@ -750,6 +780,10 @@ module tb_hopoh;
   task automatic meet_drive();
     regs.req = 1'b0;
     if (meet_slot < 0) return;
+    if (meet_wide) begin
+      wide_meet_drive();
+      return;
+    end
     if (cycle_count == meet_req_at) begin
       regs.req = 1'b1;
       regs.we = 1'b0;
@@ -773,6 +807,65 @@ module tb_hopoh;
       meet_done[meet_status][meet_before]++;
       meet_waiting = 1'b0;
       meet_slot = -1;
+    end
+  endtask
+
+  // Serve one of the wider meets
+  task automatic wide_meet_drive();
+    logic [31:0] expected;
+    bit write = meet_kind == MEET_KINDS - 1;
+    if (cycle_count == meet_req_at) begin
+      regs.req = 1'b1;
+      regs.we = write;
+      regs.addr = 16'(MEET_BASE[meet_kind] + 4 * meet_slot);
+      regs.wdata = {22'd0, cfg_tim_en[meet_slot], cfg_fmt16[meet_slot], meet_label};
+      meet_waiting = 1'b1;
+      return;
+    end
+    if (!meet_waiting || !regs.ack) return;
+    case (meet_kind)
+      0: begin
+        expected = 32'(b3_sum[meet_slot] - read_b3[meet_slot]);
+        read_b3[meet_slot] += longint'(regs.rdata);
+      end
+      1: begin
+        expected = 32'(rei_sum[meet_slot] - read_rei[meet_slot]);
+        read_rei[meet_slot] += longint'(regs.rdata);
+      end
+      MEET_KINDS - 1: begin
+        cfg_exp[meet_slot] = meet_label;
+        expected = regs.rdata;
+      end
+      default: expected = status_expected(meet_slot);
+    endcase
+    if (cycle_count != meet_ack_at || regs.rdata !== expected) begin
+      $error("slot %0d: %s %s its update answered 0x%08h in cycle %0d, expected 0x%08h in cycle %0d",
+             meet_slot, MEET_NAME[meet_kind], meet_before ? "before" : "meeting", regs.rdata,
+             cycle_count, expected, meet_ack_at);
+      error_count++;
+    end
+    meet_wide_done[meet_kind][meet_before]++;
+    meet_waiting = 1'b0;
+    meet_slot = -1;
+  endtask
+
+  // Restart a port without hold, with the pass starting at the byte before the pulse. A restart
+  // waits while an access is served at a turn before that byte and answered after it.
+  task automatic live_restart_drive();
+    int port = (cfg.mode == LINE_1X768) ? 0 : 1;
+    if (live_restarts.size() == 0) return;
+    if (cycle_count == live_restarts[0] - 1) begin
+      if (meet_slot >= 0 && meet_ack_at >= cycle_count - 1 && meet_ack_at <= cycle_count + 6) begin
+        live_restarts[0]++;
+        return;
+      end
+      model_restart(port);
+    end
+    if (cycle_count == live_restarts[0]) begin
+      $display("[%0t] %s: restart of port %0d in traffic, frame %0d", $time, test_name, port,
+               frame_now);
+      cfg.restart[port] = 1'b1;
+      void'(live_restarts.pop_front());
     end
   endtask
 
@@ -920,13 +1013,21 @@ module tb_hopoh;
         error_count++;
       end
     end
-    if (meet_on) begin
+    if (meet_on && !meet_wide) begin
       $display("%s: reads meeting their update: %0d B3_COUNT, %0d SLOT_STATUS; before it: %0d, %0d",
                test_name, meet_done[0][0], meet_done[1][0], meet_done[0][1], meet_done[1][1]);
       for (int k = 0; k < 2; k++) begin
         require(meet_done[0][k] > 0 && meet_done[1][k] > 0, "reads at and before an update");
       end
     end
+    if (meet_wide) begin
+      for (int k = 0; k < MEET_KINDS; k++) begin
+        $display("%s: %s, %0d meeting its update and %0d before it", test_name, MEET_NAME[k],
+                 meet_wide_done[k][0], meet_wide_done[k][1]);
+        require(meet_wide_done[k][0] > 0 && meet_wide_done[k][1] > 0, MEET_NAME[k]);
+      end
+    end
+    if (restart_live) require(live_restarts.size() == 0, "every restart in traffic");
     if (test_name != "reset_sweep" && test_name != "reset_values") begin
       $display("%s: slowest region 5 answer %0d cycles after its request", test_name,
                reg_latency_max);
@@ -1195,6 +1296,7 @@ module tb_hopoh;
               if (restart_wait == 10 && restart_map && !post_done) restart_wait = 9;
               if (restart_wait == 12) restart_wait = -1;
             end
+            if (restart_live) live_restart_drive();
             if (meet_on) meet_drive();
             drive_cycle(row, col, round);
             cycle++;
@@ -1245,6 +1347,14 @@ module tb_hopoh;
       if (value !== 0) begin
         $error("slot %0d: B3_COUNT not cleared by the read", s);
         error_count++;
+      end
+      if (meet_wide) begin
+        reg_read(REGION_REGS, CFG_BASE + 4 * s, value);
+        if (value !== {22'd0, cfg_tim_en[s], cfg_fmt16[s], cfg_exp[s]}) begin
+          $error("slot %0d: SLOT_CFG 0x%08h, expected 0x%08h", s, value,
+                 {22'd0, cfg_tim_en[s], cfg_fmt16[s], cfg_exp[s]});
+          error_count++;
+        end
       end
       checked++;
     end
@@ -1443,6 +1553,8 @@ module tb_hopoh;
     lost_slots = 0;
     lost_map_forced = 0;
     meet_on = 0;
+    meet_wide = 0;
+    restart_live = 0;
     restart_map = 0;
     reset_check = 0;
     frame_now = -1;
@@ -1583,6 +1695,25 @@ module tb_hopoh;
         h4_errors = 1;
         meet_on = 1;
         frames = 60;
+      end
+      "meet_all", "meet_all_1x768": begin
+        map = "mix4x192";
+        if (test_name == "meet_all_1x768") begin
+          map = "mix1x768";
+          mode768 = 1;
+          std_mask = 'b0001;
+        end
+        b3_errors_on = 1;
+        g1_random = 1;
+        c2_segments = 1;
+        h4_errors = 1;
+        meet_on = 1;
+        meet_wide = 1;
+        restart_live = 1;
+        frames = 60;
+        for (int k = 1; k <= 3; k++) begin
+          live_restarts.push_back(longint'(15 * k * FRAME_CYCLES + $urandom_range(0, FRAME_CYCLES - 1)));
+        end
       end
       "reset_sweep", "reset_values": begin
         map = "mix4x192";
