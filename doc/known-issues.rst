@@ -518,6 +518,9 @@ Weaknesses
      - No port shows the cycle in which a register read reaches a slot's
        entry, so ``pje_read_update`` places its reads across the slot's H2
        but cannot show that one of them met the update in the flop design.
+       The unit tests see that cycle in the answer, and hoptr ``meet_all``
+       and hopoh ``meet_all`` check reads at and beside the updates of
+       many slots (Verification, "Per-slot table hazards").
    * - Reset values
      - ``--reset-values`` compares the registers that the register map gives
        a reset value and that traffic does not change. Status, event and
@@ -544,6 +547,13 @@ Weaknesses
        restart pass would then have to start one cycle later, because the word
        of the first turn after ``cfg.restart`` is read before the restart is
        seen.
+   * - Skipped turns of ``aoh_hoptr``
+     - A turn whose round was also seen in one of the two cycles before is
+       skipped at a new alignment of the stream timing, which is the only case
+       in which a slot's word could be read again before its write-back. The
+       hoptr testbench drives a fixed frame timing, so no unit test skips a
+       turn, and the pointer records and register reads of that case are not
+       checked. The same holds for ``aoh_hopoh`` ("Region 5 latency" above).
    * - Worst path of ``aoh_hoptr``
      - The sweep flag selects the write word of all 16 tables (16 × 115 bits).
        It is the worst path by the layout estimate of ``make synth`` (+36 ps).

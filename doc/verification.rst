@@ -1367,6 +1367,108 @@ has been read, and until then as absent unless ``--lo`` enables a lane. With
 registers whose reset value differs from the run's setting, so that it
 restarts no port in the middle of traffic.
 
+Per-slot table hazards
+----------------------
+
+These unit tests aim at the cycles in which a per-slot table of ``aoh_hoptr``,
+``aoh_hopoh`` or ``aoh_bermon`` meets itself: a visit of a slot while the
+write-back of its last visit is due, a register read, clear-on-read or
+configuration write at the update of the same slot, a restart or reset in the
+middle of a read-modify-write, and the first visit after the clearing sweep.
+Each test judges the outcome by the unit's section of the interface
+specification, and every counter is read out to the end, so a count that a
+collision loses or doubles fails the test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 44 38
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - hoptr ``meet_all``
+     - Every head adjusts in frames 6, 10, 14 and 18, and a third of them take
+       an NDF in frame 20. In frames 4 to 20 the test plans 12 reads a frame,
+       of heads where it can, answered at the H1 turn, at the H2 turn or one
+       turn after it (requests 51 and 50, 49 to 2, and 1 cycle before the
+       record). A read whose request cycle has passed behind a slower one is
+       skipped. At the end every entry of the three tables is read. Seed 1
+       runs 4 × STS-192 and seed 2 (``+mode768``) 1 × STS-768, each with a
+       random map.
+     - Each answer in the cycle after the turn it is due at, each value equal
+       to the model as the read sees it (before the update of its own turn),
+       and the reads of each counter adding up to its accepted adjustments.
+   * - hoptr ``restart_h2``
+     - ``cfg.restart`` in the H2 column (rounds 0, 1, 20, 24 and 47) and in
+       the H1 column (round 30), with ports 1 and 2 restarted in the same
+       cycle once. Seed 2 restarts port 0 of 1 × STS-768 at H2 rounds 20 and
+       47 and H1 round 5. After each restart ``STATUS`` and ``PJE_INC`` are
+       read for slots of the restart's own round, the round after it and the
+       3 rounds before it.
+     - Records, marks and reads against a model that restarts a slot after
+       its H2 update when its turn is at or before the restart cycle and
+       before it otherwise, and LOP-P or LOP-C in the next frame on every slot
+       of the port.
+   * - hoptr ``reset_h2``
+     - Random pointer traffic with many adjustments, and resets of one cycle
+       at H2 rounds 2 and 0 and at H1 round 1, and of three cycles at H2
+       round 30. After each sweep all three tables are read for every lane in
+       the rounds from 3 before to 1 after the reset's round, whose
+       write-backs were in flight.
+     - Records from the output of the first input after the reset (held
+       frames repeat the restart state), PJE counts of 0 plus what came
+       after, and LOP in the next frame on every slot.
+   * - hopoh ``meet_all``, ``meet_all_1x768``
+     - After each J1 of a head one access is planned at a POH byte of the
+       same SPE, served at the byte's turn (request 45 cycles before it) or at
+       the turn before (46 cycles): ``B3_COUNT`` at B3, ``REI_COUNT`` at G1,
+       ``SLOT_STATUS`` at C2, G1 and H4, and a ``SLOT_CFG`` write of a new
+       ``EXP_C2`` at C2. Port 1 (port 0 of 1 × STS-768) is restarted without
+       hold at a random cycle of frames 15, 30 and 45.
+     - Answer cycle and value of every access, the records, whose PLM follows
+       the written ``EXP_C2``, and ``SLOT_CFG``, counters and status of every
+       slot at the end.
+   * - bermon ``visit_meet``
+     - Two records of one slot per lane, 1, 2 or 3 cycles apart, in the four
+       orders of pointer and path records. Snapshot reads and ``PATH_TCA``
+       clears handed to the lane in the cycle after a record of the slot, or
+       served by their own visit in the cycle before such a record. Pairs of
+       records of one slot on both sides of the bank swap. Every path record
+       carries 4 B3 errors, the EXC window is 2 frames with a set value of 8,
+       and the ``N_EBC`` and PJC thresholds are reached only by both records
+       of a pair.
+     - ``sfsd`` of every slot after each group of pairs, ``PATH_TCA`` and
+       ``TCA_SUMMARY``, the answer 4 cycles after the request, and every
+       snapshot table.
+   * - bermon ``sweep_meet``
+     - Six strobe edges in known cycles, each with one record per lane placed
+       2 cycles before to 31 cycles after the turn of its round in a sweep
+       that starts at the swap, so that the records meet the sweep's visit of
+       their entry just before, at and after it.
+     - Every snapshot table and the alerts of each second.
+
+The hoptr restart rule follows from two sentences of the hoptr section: the
+turn of a byte is the cycle in which its word is written back, 2 cycles after
+the byte arrives, and the restart pass gives each slot the restart state at
+its turn from the cycle after ``cfg.restart``. A first version of the model
+took the arrival cycle instead, and the block restarted the slots of the
+restart's own round and of the round before it ahead of their H2 update, as
+the turn rule says. The hopoh tests clear the model state of the port before the byte
+of the cycle before the pulse ("Hold and restart"), and hold a restart back
+while an access is served at a turn before that byte and answered after it.
+The bermon tests leave 48 cycles without records between two edges, as the
+bermon section asks of a testbench. A first version of ``sweep_meet`` raised
+its second edge before the sweep of the first had ended, and the lane checker
+reported the swap during a sweep.
+
+Neither the hoptr nor the hopoh testbench moves the stream timing, so the
+only case in which a slot is read again before its write-back, a turn skipped
+at a new alignment, is not exercised. Records of one bermon slot in
+consecutive cycles do not come from the block, whose records of a slot come
+a frame apart, but the bermon section allows them. ``drive_records`` of the
+bermon testbench never sends two path records of one round in consecutive
+cycles, and ``visit_meet`` adds them.
+
 Netlist checks
 --------------
 
