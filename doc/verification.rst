@@ -1447,6 +1447,52 @@ collision loses or doubles fails the test.
        their entry just before, at and after it.
      - Every snapshot table and the alerts of each second.
 
+Every test passes in the simulator and in the macro build. The CPU seconds
+below are those of ``make test-units UNITS=<unit> JOBS=1`` and
+``make test-units-macros MACRO_UNITS=<unit> JOBS=1``, one unit at a time on the
+shared machine. The regress entries were run alone with the same simulator
+command and arguments.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 14 16 16
+
+   * - Test
+     - List
+     - Simulator (CPU s)
+     - Macro build (CPU s)
+   * - hoptr ``meet_all`` 1, 2
+     - ``tests.list``
+     - 13.2, 13.7
+     - 11.7, 15.1
+   * - hoptr ``restart_h2`` 1, 2
+     - ``tests.list``
+     - 12.8, 12.3
+     - 12.3, 13.1
+   * - hoptr ``reset_h2`` 1, 2
+     - ``tests.list``, ``regress.list``
+     - 13.0, 13.9
+     - 12.5, 14.0
+   * - hopoh ``meet_all`` 25, ``meet_all_1x768`` 26
+     - ``tests.list``
+     - 6.9, 6.6
+     - 11.4, 11.4
+   * - bermon ``visit_meet`` 37, 47
+     - ``tests.list``, ``regress.list``
+     - 4.6, 6.1
+     - 6.3, 7.7
+   * - bermon ``sweep_meet`` 38, 48
+     - ``tests.list``, ``regress.list``
+     - 5.5, 5.4
+     - 6.8, 7.1
+
+The whole ``tests.list`` of each unit passed in both builds with them: hoptr
+25 tests (234 CPU s, 256 in the macro build), hopoh 24 (187 and 309) and
+bermon 18 (69 and 75). No test of this section found a fault of the block.
+To see that the pair checks of ``visit_meet`` bite, a copy of the test that
+sends the second record of each pair 1 cycle apart without adding it to the
+model was run with seed 37, and it failed on ``sfsd`` in the first check.
+
 The hoptr restart rule follows from two sentences of the hoptr section: the
 turn of a byte is the cycle in which its word is written back, 2 cycles after
 the byte arrives, and the restart pass gives each slot the restart state at
