@@ -1441,17 +1441,20 @@ collision loses or doubles fails the test.
        ``TCA_SUMMARY``, the answer 4 cycles after the request, and every
        snapshot table.
    * - bermon ``sweep_meet``
-     - Six strobe edges in known cycles, each with one record per lane placed
-       2 cycles before to 31 cycles after the turn of its round in a sweep
-       that starts at the swap, so that the records meet the sweep's visit of
-       their entry just before, at and after it.
-     - Every snapshot table and the alerts of each second.
+     - Six strobe edges in known cycles, each with one record on each of
+       lanes 0 to 14 placed 2 cycles before to 31 cycles after the turn of
+       its round in a sweep that starts at the swap, so that the records meet
+       the sweep's visit of their entry just before, at and after it. Lane 15
+       gets six snapshot reads a second instead, whose own visits are placed
+       the same way, 36 offsets in all.
+     - Every snapshot table and the alerts of each second, and the value and
+       latency (4 cycles) of each read beside the sweep.
 
 Every test passes in the simulator and in the macro build. The CPU seconds
 below are those of ``make test-units UNITS=<unit> JOBS=1`` and
 ``make test-units-macros MACRO_UNITS=<unit> JOBS=1``, one unit at a time on the
-shared machine. The regress entries were run alone with the same simulator
-command and arguments.
+shared machine, with ``UNIT_LISTS="tests.list regress.list"`` for bermon. The
+hoptr regress entry was run alone with the simulator command of those targets.
 
 .. list-table::
    :header-rows: 1
@@ -1479,16 +1482,16 @@ command and arguments.
      - 11.4, 11.4
    * - bermon ``visit_meet`` 37, 47
      - ``tests.list``, ``regress.list``
-     - 4.6, 6.1
-     - 6.3, 7.7
+     - 6.8, 4.6
+     - 5.9, 7.4
    * - bermon ``sweep_meet`` 38, 48
      - ``tests.list``, ``regress.list``
-     - 5.5, 5.4
-     - 6.8, 7.1
+     - 5.7, 7.0
+     - 8.3, 7.7
 
 The whole ``tests.list`` of each unit passed in both builds with them: hoptr
-25 tests (234 CPU s, 256 in the macro build), hopoh 24 (187 and 309) and
-bermon 18 (69 and 75). No test of this section found a fault of the block.
+25 tests (234 CPU s, 256 in the macro build) and hopoh 24 (187 and 309). The
+bermon lists passed with both lists, 34 tests (155 and 174 CPU s). No test of this section found a fault of the block.
 To see that the pair checks of ``visit_meet`` bite, a copy of the test that
 sends the second record of each pair 1 cycle apart without adding it to the
 model was run with seed 37, and it failed on ``sfsd`` in the first check.

@@ -1,6 +1,8 @@
   // Visits of one slot in consecutive cycles
 
   localparam int PAIR_KINDS = 4;
+  localparam int READ_LANE = LANES - 1;
+  localparam int READ_PROBES = 6;
 
   // Send a record of a slot on its lane in this cycle
   task automatic send_record(input int lane, input int round, input bit path, input int errors);
@@ -178,27 +180,65 @@
     for (int pass = 0; pass < passes; pass++) begin
       int round_of[LANES];
       int at[LANES];
+      int read_at[READ_PROBES];
+      int read_round[READ_PROBES];
+      int reading = -1;
+      int asked_at = 0;
       int last = 0;
 
-      // Offsets of 16 lanes cover 16 sweep positions; the passes move them on
-      for (int l = 0; l < LANES; l++) begin
+      // Offsets of 15 lanes cover 15 sweep positions; the passes move them on
+      for (int l = 0; l < READ_LANE; l++) begin
         int offset = -2 + (l + LANES * pass) % 34;
         round_of[l] = $urandom_range(2, ROUNDS - 3);
         at[l] = STROBE_TO_SWAP + round_of[l] + offset;
         if (at[l] > last) last = at[l];
       end
-      $display("[%0t] pass %0d: one record per lane around the sweep", $time, pass);
+
+      // Table reads of the last lane, whose own visits meet its sweep at moving offsets. Each
+      // visit before them holds the sweep back by one cycle.
+      for (int k = 0; k < READ_PROBES; k++) begin
+        read_round[k] = 2 + 7 * k;
+        read_at[k] = STROBE_TO_SWAP + read_round[k] + k - 2 + (READ_PROBES * pass + k) % 36;
+        if (read_at[k] + TABLE_LATENCY > last) last = read_at[k] + TABLE_LATENCY;
+      end
+      $display("[%0t] pass %0d: one record per lane and %0d reads around the sweep", $time, pass,
+               READ_PROBES);
       @(negedge clk);
       pm_strobe = 1'b1;
       for (int i = 0; i <= last; i++) begin
         if (i > 0) @(negedge clk);
         idle_inputs();
+        regs.req = 1'b0;
         if (i == STROBE_TO_SWAP) model_edge();
         if (i == GAP_CYCLES) pm_strobe = 1'b0;
-        for (int l = 0; l < LANES; l++) begin
+        for (int l = 0; l < READ_LANE; l++) begin
           if (i == at[l]) send_record(l, round_of[l], (l + pass) % 2 == 0, 1 + (l + pass) % 8);
         end
+
+        // Check an answer, and ask so that the access is handed over in the read cycle
+        if (reading >= 0 && regs.ack) begin
+          int s = 16 * read_round[reading] + READ_LANE;
+          int table_index = (reading + pass) % PATH_TABLES;
+          logic [31:0] expected = snap_valid_m ? 32'(snap_path[s][table_index]) : 0;
+          if (regs.rdata !== expected) begin
+            fail($sformatf("slot %0d table %0d read beside the sweep: %0d, expected %0d", s,
+                           table_index + 1, regs.rdata, expected));
+          end
+          expect_latency(i - asked_at, TABLE_LATENCY, "read beside the sweep");
+          reading = -1;
+        end
+        for (int k = 0; k < READ_PROBES; k++) begin
+          if (i == read_at[k] - 1) begin
+            int s = 16 * read_round[k] + READ_LANE;
+            regs.req = 1'b1;
+            regs.we = 1'b0;
+            regs.addr = 16'((((k + pass) % PATH_TABLES + 1) << 12) + 4 * s);
+            reading = k;
+            asked_at = i;
+          end
+        end
       end
+      if (reading >= 0) fail("a read beside the sweep was not answered");
       @(negedge clk);
       idle_inputs();
       pm_strobe = 1'b0;
