@@ -140,7 +140,26 @@ its 1,536 selector inputs gathered in 200 µm of one edge, and
 Failing unit tests
 ------------------
 
-No unit test fails.
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Test
+     - Case
+   * - hoptr ``jump_turns`` seed 1
+     - The stream position jumps back by 1 round in row 6, column 10, round 20
+       of frame 6 (cycle 259,700), so that round 19 of the cycle before comes
+       again and its turn is skipped. A read of ``PJE_DEC`` of slot 309 is
+       requested in the next cycle. The skipped-turn rule of the hoptr section
+       ("Slot tables") makes the read wait for the slot's next turn, and the
+       block answers there, 50 cycles after the request, with the count of the
+       model. The checker ``aoh_hoptr_chk`` bounds the wait at 48 cycles
+       (``reg_turn_bound``), after the figure of 2 to 49 cycles from ``req``
+       of the section's registers, and fails. The same happens at the jump of
+       2 rounds in frame 10 (51 cycles). Every record, mark and other read of
+       the run matches the model. The section does not say which of the two
+       rules holds for a read at a skipped turn, so neither the checker nor
+       the test was changed.
 
 Failing top-level runs
 ----------------------
@@ -547,13 +566,12 @@ Weaknesses
        restart pass would then have to start one cycle later, because the word
        of the first turn after ``cfg.restart`` is read before the restart is
        seen.
-   * - Skipped turns of ``aoh_hoptr``
-     - A turn whose round was also seen in one of the two cycles before is
-       skipped at a new alignment of the stream timing, which is the only case
-       in which a slot's word could be read again before its write-back. The
-       hoptr testbench drives a fixed frame timing, so no unit test skips a
-       turn, and the pointer records and register reads of that case are not
-       checked. The same holds for ``aoh_hopoh`` ("Region 5 latency" above).
+   * - Skipped turns of ``aoh_hopoh``
+     - A turn skipped at a new alignment of the stream timing is the only case
+       in which a slot's entry could be read again before its write-back. The
+       hoptr test ``jump_turns`` moves the stream timing, but the hopoh
+       testbench drives a fixed frame timing, so no hopoh test skips a turn
+       ("Region 5 latency" above).
    * - Worst path of ``aoh_hoptr``
      - The sweep flag selects the write word of all 16 tables (16 × 115 bits).
        It is the worst path by the layout estimate of ``make synth`` (+36 ps).

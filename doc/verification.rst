@@ -1418,6 +1418,18 @@ collision loses or doubles fails the test.
      - Records from the output of the first input after the reset (held
        frames repeat the restart state), PJE counts of 0 plus what came
        after, and LOP in the next frame on every slot.
+   * - hoptr ``jump_turns``
+     - The stream position jumps back by 1, 2 and 3 rounds in row 6 of frames
+       6, 10 and 14, after every head has adjusted in row 3. At the first two
+       jumps a ``PJE_INC`` or ``PJE_DEC`` read is requested so that it is taken
+       at a skipped turn of its slot, whose round came in the cycle or the two
+       cycles before. At the third a clear-on-read is served 3 cycles before
+       the repeated turn of its slot and a second read at that turn. At the
+       end every entry is read.
+     - The stream, marks and records through the jumps against the model,
+       which follows the moved position, each answer at the slot's next turn
+       that is not skipped, and a count of 0 for the read at the repeated
+       turn.
    * - hopoh ``meet_all``, ``meet_all_1x768``
      - After each J1 of a head one access is planned at a POH byte of the
        same SPE, served at the byte's turn (request 45 cycles before it) or at
@@ -1450,7 +1462,8 @@ collision loses or doubles fails the test.
      - Every snapshot table and the alerts of each second, and the value and
        latency (4 cycles) of each read beside the sweep.
 
-Every test passes in the simulator and in the macro build. The CPU seconds
+Every test but ``jump_turns`` passes in the simulator and in the macro
+build. The CPU seconds
 below are those of ``make test-units UNITS=<unit> JOBS=1`` and
 ``make test-units-macros MACRO_UNITS=<unit> JOBS=1``, one unit at a time on the
 shared machine, with ``UNIT_LISTS="tests.list regress.list"`` for bermon. The
@@ -1476,6 +1489,10 @@ hoptr regress entry was run alone with the simulator command of those targets.
      - ``tests.list``, ``regress.list``
      - 13.0, 13.9
      - 12.5, 14.0
+   * - hoptr ``jump_turns`` 1
+     - ``tests.list``, known failure
+     - 16.0
+     - 12.2
    * - hopoh ``meet_all`` 25, ``meet_all_1x768`` 26
      - ``tests.list``
      - 6.9, 6.6
@@ -1489,9 +1506,12 @@ hoptr regress entry was run alone with the simulator command of those targets.
      - 5.7, 7.0
      - 8.3, 7.7
 
-The whole ``tests.list`` of each unit passed in both builds with them: hoptr
-25 tests (234 CPU s, 256 in the macro build) and hopoh 24 (187 and 309). The
-bermon lists passed with both lists, 34 tests (155 and 174 CPU s). No test of this section found a fault of the block.
+The lists of each unit passed in both builds with them, but for the known
+failure. The 26 hoptr tests of ``tests.list`` took 251 CPU s in the macro
+build, and with ``regress.list`` 34 tests took 383 CPU s in the simulator.
+The 24 hopoh tests of ``tests.list`` took 187 and 309 CPU s, and the 34 bermon
+tests of both lists 155 and 174 CPU s. ``jump_turns`` fails on the bound of the hoptr checker, as described below.
+No other test of this section found a fault of the block.
 To see that the pair checks of ``visit_meet`` bite, a copy of the test that
 sends the second record of each pair 1 cycle apart without adding it to the
 model was run with seed 37, and it failed on ``sfsd`` in the first check.
@@ -1510,9 +1530,17 @@ bermon section asks of a testbench. A first version of ``sweep_meet`` raised
 its second edge before the sweep of the first had ended, and the lane checker
 reported the swap during a sweep.
 
-Neither the hoptr nor the hopoh testbench moves the stream timing, so the
-only case in which a slot is read again before its write-back, a turn skipped
-at a new alignment, is not exercised. Records of one bermon slot in
+In ``jump_turns`` the model, the stream, the marks and the records follow the
+moved position, and every answer came at the turn that the skipped-turn rule
+of the hoptr section gives, with the value of the model. The read taken at a
+skipped turn waits for the slot's next turn, 50 cycles after its request at
+the jump of 1 round and 51 at the jump of 2 rounds, and the checker's bound
+of 48 cycles of waiting (``reg_turn_bound``), which follows the section's
+figure of 2 to 49 cycles from ``req``, fails there. The section gives both
+rules and no bound for a read at a skipped turn, so the test stays in as a
+known failure (``doc/known-issues.rst``, "Failing unit tests"). The hopoh
+testbench does not move the stream timing, so a hopoh turn skipped at a new
+alignment is not exercised. Records of one bermon slot in
 consecutive cycles do not come from the block, whose records of a slot come
 a frame apart, but the bermon section allows them. ``drive_records`` of the
 bermon testbench never sends two path records of one round in consecutive

@@ -10,6 +10,17 @@ typedef struct {
 } table_event_t;
 
 table_event_t table_events[$];
+
+// Jumps of the stream timing: from a cycle on, the position moves by a number of rounds
+typedef struct {
+  int frame;
+  int rounds;
+} timing_jump_t;
+
+localparam int JUMP_ROW = 6;
+localparam int JUMP_COLUMN = 10;
+localparam int JUMP_ROUND = 20;
+timing_jump_t timing_jumps[$];
 int probe_done[string];
 int probe_skipped;
 
@@ -19,7 +30,32 @@ function automatic int h_column_cycle(input int at_frame, input int column, inpu
 endfunction
 
 function automatic bit table_test();
-  return test_name == "meet_all" || test_name == "restart_h2" || test_name == "reset_h2";
+  return test_name == "meet_all" || test_name == "restart_h2" || test_name == "reset_h2" ||
+      test_name == "jump_turns";
+endfunction
+
+function automatic int jump_cycle(input timing_jump_t j);
+  return j.frame * FRAME_CYCLES + JUMP_ROW * CYCLES_PER_ROW + JUMP_COLUMN * ROUNDS + JUMP_ROUND;
+endfunction
+
+// Rounds by which the stream position of a cycle is moved
+function automatic int stream_shift(input int at_cycle);
+  int shift = 0;
+  foreach (timing_jumps[i]) if (at_cycle >= jump_cycle(timing_jumps[i])) shift += timing_jumps[i].rounds;
+  return shift;
+endfunction
+
+// Cycle of the answer to a read requested in a cycle: the first turn from the cycle after it
+// on, leaving out turns whose round came in one of the two cycles before
+function automatic int answer_cycle(input int req_cycle, input int slot);
+  for (int a = req_cycle - 1; a < req_cycle + 3 * ROUNDS; a++) begin
+    if (int'(position(a).round) != slot / 16) continue;
+    if (int'(position(a - 1).round) == slot / 16 || int'(position(a - 2).round) == slot / 16) begin
+      continue;
+    end
+    return a + LATENCY;
+  end
+  return -1;
 endfunction
 
 // Test settings before reset
@@ -29,10 +65,16 @@ function automatic bit configure_table_test();
   error_from = 0;
   adjust_rate = 30;
   if ($test$plusargs("mode768")) cfg.mode = LINE_1X768;
-  random_map();
+  if (test_name != "jump_turns") random_map();
   sdh_port[3] = 1;
   case (test_name)
     "meet_all": frames = 24;
+    "jump_turns": begin
+      frames = 18;
+      timing_jumps.push_back('{6, -1});
+      timing_jumps.push_back('{10, -2});
+      timing_jumps.push_back('{14, -3});
+    end
     "restart_h2": begin
       frames = 22;
       if (cfg.mode == LINE_1X768) begin
@@ -203,6 +245,29 @@ task automatic read_all(input string why);
   end
 endtask
 
+// Reads at the turns that a jump of the stream timing skips or repeats
+task automatic jump_reads();
+  foreach (timing_jumps[i]) begin
+    int at = jump_cycle(timing_jumps[i]);
+    int shift = timing_jumps[i].rounds;
+    int s = slot_of(5 + i, int'(position(shift == -2 ? at + 1 : at).round));
+    int table_base;
+    wait (cycle >= at - 8);
+    table_base = (model[s].pje_inc - read_inc[s] > 0) ? 'h2000 : 'h3000;
+
+    // A jump of 1 round repeats the round of the cycle before at the jump, and one of 2 rounds
+    // also that of two cycles before in the cycle after it. A jump of 3 rounds repeats a round
+    // after its write-back.
+    if (shift > -3) begin
+      check_entry_at(at + 1, answer_cycle(at + 1, s), table_base, s, "read at a skipped turn");
+    end else begin
+      check_entry_at(at - 4, answer_cycle(at - 4, s), table_base, s,
+                     "clear 3 cycles before a repeated turn");
+      check_entry_at(at + 1, answer_cycle(at + 1, s), table_base, s, "read at the repeated turn");
+    end
+  end
+endtask
+
 // Rounds read after a restart, relative to its own
 localparam int RESTART_ROUNDS[5] = '{1, 0, -1, -2, -3};
 
@@ -215,6 +280,7 @@ task automatic table_test_registers();
       meet_probes(f);
     end
   end
+  if (test_name == "jump_turns") jump_reads();
   if (test_name == "restart_h2") begin
     foreach (table_events[i]) begin
       table_event_t e = table_events[i];

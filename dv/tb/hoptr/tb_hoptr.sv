@@ -389,7 +389,7 @@ module tb_hoptr;
   // Position of a stream cycle
   function automatic qtime_t position(input int at_cycle);
     qtime_t t;
-    int c = (at_cycle % FRAME_CYCLES + FRAME_CYCLES) % FRAME_CYCLES;
+    int c = ((at_cycle + stream_shift(at_cycle)) % FRAME_CYCLES + FRAME_CYCLES) % FRAME_CYCLES;
     t.round = round_t'(c % ROUNDS);
     t.col = col_t'((c / ROUNDS) % COLS);
     t.row = row_t'(c / CYCLES_PER_ROW);
