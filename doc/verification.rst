@@ -1462,12 +1462,12 @@ collision loses or doubles fails the test.
      - Every snapshot table and the alerts of each second, and the value and
        latency (4 cycles) of each read beside the sweep.
 
-Every test but ``jump_turns`` passes in the simulator and in the macro
-build. The CPU seconds
-below are those of ``make test-units UNITS=<unit> JOBS=1`` and
+Every test but ``jump_turns`` passes in the simulator and in the macro build.
+The CPU seconds below are those of ``make test-units UNITS=<unit> JOBS=1`` and
 ``make test-units-macros MACRO_UNITS=<unit> JOBS=1``, one unit at a time on the
-shared machine, with ``UNIT_LISTS="tests.list regress.list"`` for bermon. The
-hoptr regress entry was run alone with the simulator command of those targets.
+shared machine, with ``UNIT_LISTS="tests.list regress.list"`` for bermon and for
+hoptr in the simulator. The hoptr regress entry was run alone in the macro
+build, with the simulator command of that target.
 
 .. list-table::
    :header-rows: 1
@@ -1487,7 +1487,7 @@ hoptr regress entry was run alone with the simulator command of those targets.
      - 12.3, 13.1
    * - hoptr ``reset_h2`` 1, 2
      - ``tests.list``, ``regress.list``
-     - 13.0, 13.9
+     - 13.0, 12.0
      - 12.5, 14.0
    * - hoptr ``jump_turns`` 1
      - ``tests.list``, known failure
@@ -1507,44 +1507,43 @@ hoptr regress entry was run alone with the simulator command of those targets.
      - 8.3, 7.7
 
 The lists of each unit passed in both builds with them, but for the known
-failure. The 26 hoptr tests of ``tests.list`` took 251 CPU s in the macro
-build, and with ``regress.list`` 34 tests took 383 CPU s in the simulator.
-The 24 hopoh tests of ``tests.list`` took 187 and 309 CPU s, and the 34 bermon
-tests of both lists 155 and 174 CPU s. ``jump_turns`` fails on the bound of the hoptr checker, as described below.
-No other test of this section found a fault of the block.
-To see that the pair checks of ``visit_meet`` bite, a copy of the test that
-sends the second record of each pair 1 cycle apart without adding it to the
-model was run with seed 37, and it failed on ``sfsd`` in the first check.
+failure. The 26 hoptr tests of ``tests.list`` took 251 CPU s in the macro build,
+and with ``regress.list`` 34 tests took 383 CPU s in the simulator. The 24 hopoh
+tests of ``tests.list`` took 187 and 309 CPU s, and the 34 bermon tests of both
+lists 155 and 174 CPU s. ``jump_turns`` fails on the bound of the hoptr checker,
+as described below. No other test of this section found a fault of the block. To
+see that the pair checks of ``visit_meet`` bite, a copy of the test that sends
+the second record of each pair 1 cycle apart without adding it to the model was
+run with seed 37, and it failed on ``sfsd`` in the first check.
 
-The hoptr restart rule follows from two sentences of the hoptr section: the
-turn of a byte is the cycle in which its word is written back, 2 cycles after
-the byte arrives, and the restart pass gives each slot the restart state at
-its turn from the cycle after ``cfg.restart``. A first version of the model
-took the arrival cycle instead, and the block restarted the slots of the
-restart's own round and of the round before it ahead of their H2 update, as
-the turn rule says. The hopoh tests clear the model state of the port before the byte
-of the cycle before the pulse ("Hold and restart"), and hold a restart back
-while an access is served at a turn before that byte and answered after it.
-The bermon tests leave 48 cycles without records between two edges, as the
-bermon section asks of a testbench. A first version of ``sweep_meet`` raised
-its second edge before the sweep of the first had ended, and the lane checker
-reported the swap during a sweep.
+The hoptr restart rule follows from two sentences of the hoptr section: the turn
+of a byte is the cycle in which its word is written back, 2 cycles after the
+byte arrives, and the restart pass gives each slot the restart state at its turn
+from the cycle after ``cfg.restart``. A first version of the model took the
+arrival cycle instead, and the block restarted the slots of the restart's own
+round and of the round before it ahead of their H2 update, as the turn rule
+says. The hopoh tests clear the model state of the port before the byte of the
+cycle before the pulse ("Hold and restart"), and hold a restart back while an
+access is served at a turn before that byte and answered after it. The bermon
+tests leave 48 cycles without records between two edges, as the bermon section
+asks of a testbench. A first version of ``sweep_meet`` raised its second edge
+before the sweep of the first had ended, and the lane checker reported the swap
+during a sweep.
 
 In ``jump_turns`` the model, the stream, the marks and the records follow the
-moved position, and every answer came at the turn that the skipped-turn rule
-of the hoptr section gives, with the value of the model. The read taken at a
-skipped turn waits for the slot's next turn, 50 cycles after its request at
-the jump of 1 round and 51 at the jump of 2 rounds, and the checker's bound
-of 48 cycles of waiting (``reg_turn_bound``), which follows the section's
-figure of 2 to 49 cycles from ``req``, fails there. The section gives both
-rules and no bound for a read at a skipped turn, so the test stays in as a
-known failure (``doc/known-issues.rst``, "Failing unit tests"). The hopoh
-testbench does not move the stream timing, so a hopoh turn skipped at a new
-alignment is not exercised. Records of one bermon slot in
-consecutive cycles do not come from the block, whose records of a slot come
-a frame apart, but the bermon section allows them. ``drive_records`` of the
-bermon testbench never sends two path records of one round in consecutive
-cycles, and ``visit_meet`` adds them.
+moved position, and every answer came at the turn that the skipped-turn rule of
+the hoptr section gives, with the value of the model. The read taken at a
+skipped turn waits for the slot's next turn, 50 cycles after its request at the
+jump of 1 round and 51 at the jump of 2 rounds, and the checker's bound of 48
+cycles of waiting (``reg_turn_bound``), which follows the section's figure of 2
+to 49 cycles from ``req``, fails there. The section gives both rules and no
+bound for a read at a skipped turn, so the test stays in as a known failure
+(``doc/known-issues.rst``, "Failing unit tests"). The hopoh testbench does not
+move the stream timing, so a hopoh turn skipped at a new alignment is not
+exercised. Records of one bermon slot in consecutive cycles do not come from the
+block, whose records of a slot come a frame apart, but the bermon section allows
+them. ``drive_records`` of the bermon testbench never sends two path records of
+one round in consecutive cycles, and ``visit_meet`` adds them.
 
 Netlist checks
 --------------
