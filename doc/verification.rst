@@ -1516,6 +1516,12 @@ see that the pair checks of ``visit_meet`` bite, a copy of the test that sends
 the second record of each pair 1 cycle apart without adding it to the model was
 run with seed 37, and it failed on ``sfsd`` in the first check.
 
+Further seeds were run by hand in the simulator and passed: hoptr
+``meet_all`` and ``restart_h2`` seeds 3 and 4, ``reset_h2`` seeds 3 and 4 with
+``+mode768``, bermon ``visit_meet`` seeds 57 to 59 with ``+std=mixed`` and
+``sweep_meet`` seeds 57 to 59 with ``+mode768``, and hopoh ``meet_all`` and
+``meet_all_1x768`` seeds 35 and 36.
+
 The hoptr restart rule follows from two sentences of the hoptr section: the turn
 of a byte is the cycle in which its word is written back, 2 cycles after the
 byte arrives, and the restart pass gives each slot the restart state at its turn
