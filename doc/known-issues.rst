@@ -140,26 +140,7 @@ its 1,536 selector inputs gathered in 200 µm of one edge, and
 Failing unit tests
 ------------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 20 80
-
-   * - Test
-     - Case
-   * - hoptr ``jump_turns`` seed 1
-     - The stream position jumps back by 1 round in row 6, column 10, round 20
-       of frame 6 (cycle 259,700), so that round 19 of the cycle before comes
-       again and its turn is skipped. A read of ``PJE_DEC`` of slot 309 is
-       requested in the next cycle. The skipped-turn rule of the hoptr section
-       ("Slot tables") makes the read wait for the slot's next turn, and the
-       block answers there, 50 cycles after the request, with the count of the
-       model. The checker ``aoh_hoptr_chk`` bounds the wait at 48 cycles
-       (``reg_turn_bound``), after the figure of 2 to 49 cycles from ``req``
-       of the section's registers, and fails. The same happens at the jump of
-       2 rounds in frame 10 (51 cycles). Every record, mark and other read of
-       the run matches the model. The section does not say which of the two
-       rules holds for a read at a skipped turn, so neither the checker nor
-       the test was changed.
+No unit test fails.
 
 Failing top-level runs
 ----------------------

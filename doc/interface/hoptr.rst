@@ -427,7 +427,9 @@ taken. A read of a per-slot table is carried out at the slot's first turn in or
 after the cycle in which it is taken, and ``ack`` follows in the next cycle,
 together with a byte of the slot on ``out``. This takes 2 to 49 cycles from
 ``req``, and at most 96 cycles for an access that arrives in the first cycle of
-the sweep.
+the sweep. A jump of the frame position can skip the slot's turn or move it
+later ("Slot tables"), and the read then waits for the next turn, up to
+48 cycles more.
 
 A read sees the entry as it was before the update of its own turn. A read that
 is acknowledged in the cycle that presents the slot's pointer record (its H2

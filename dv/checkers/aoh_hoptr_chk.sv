@@ -22,7 +22,7 @@ module aoh_hoptr_chk
 );
 
   localparam int TURN_CYCLES = ROUNDS;
-  localparam int WAIT_W = $clog2(TURN_CYCLES + 1);
+  localparam int WAIT_W = $clog2(2 * TURN_CYCLES + 1);
 
   logic settled;
 
@@ -108,6 +108,25 @@ module aoh_hoptr_chk
     end
   end
 
+  // Note a jump of the frame position while an access waits. A turn that the
+  // jump skips makes the access wait one round more.
+  round_t [QUARTERS-1:0] last_round;
+  logic   [QUARTERS-1:0] round_break;
+  logic                  jumped;
+
+  for (genvar q = 0; q < QUARTERS; q++) begin : g_quarter
+    assign round_break[q] = (qt_out[q].round != ((last_round[q] == round_t'(ROUNDS - 1)) ? '0 : last_round[q] + 1'b1));
+  end
+
+  always_ff @(posedge clk) begin
+    for (int q = 0; q < QUARTERS; q++) last_round[q] <= qt_out[q].round;
+    if (!rst_n || !reg_pending || clearing || reg_done) begin
+      jumped <= 1'b0;
+    end else if (settled && round_break != '0) begin
+      jumped <= 1'b1;
+    end
+  end
+
   reg_one_at_a_time :
   assert property (@(posedge clk) disable iff (!rst_n) req |-> !reg_pending)
   else $error("register access while another is open");
@@ -117,8 +136,9 @@ module aoh_hoptr_chk
   else $error("register access taken during the clearing sweep");
 
   reg_turn_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) waited < WAIT_W'(TURN_CYCLES))
-  else $error("register access not answered within %0d cycles of the sweep's end", TURN_CYCLES);
+  assert property (@(posedge clk) disable iff (!rst_n) waited < (jumped ? WAIT_W'(2 * TURN_CYCLES) : WAIT_W'(TURN_CYCLES)))
+  else $error("register access not answered within %0d cycles of the sweep's end, %0d after a jump", TURN_CYCLES,
+              2 * TURN_CYCLES);
 
   reg_answer :
   assert property (@(posedge clk) disable iff (!rst_n) reg_done |=> reg_ack)

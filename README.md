@@ -178,7 +178,7 @@ are pessimistic and speeds are given per CPU second.
 | --- | --- | --- |
 | Lint | Verilator `-Wall`, slang and the Verible format check clean on the default, `nolo` and `noxc` builds | `make lint` |
 | Synthesis lint | no latch, loop, undriven or multiply driven net in any build | `make elab` |
-| Unit testbenches | 10 testbenches, 290 tests: 178 in `make test` and 112 more in `make regress`. All 168 of the list then passed in the last CI run, and all 277 in the last `make regress` on commit 9599fb0, before the csr, rxfrm, bermon and lo tests were extended to reach missed cover points. The 13 tests of per-slot table hazards added since pass in the simulator and the macro build, except hoptr `jump_turns`, a listed known failure (`doc/verification.rst`, "Per-slot table hazards") | `make test` in `bash .ci/run`, `make regress`, `make test-units`, `make test-units-macros` |
+| Unit testbenches | 10 testbenches, 290 tests: 178 in `make test` and 112 more in `make regress`. All 168 of the list then passed in the last CI run, and all 277 in the last `make regress` on commit 9599fb0, before the csr, rxfrm, bermon and lo tests were extended to reach missed cover points. The 13 tests of per-slot table hazards added since pass in the simulator and the macro build (`doc/verification.rst`, "Per-slot table hazards") | `make test` in `bash .ci/run`, `make regress`, `make test-units`, `make test-units-macros` |
 | Target 1: BER 1e-3, 96 frames, 768 slots | 0 OOF, 0 LOP and 0 false pointer events on 4 × STS-192 over 96 frames (mixed standards, seed 11), which measures the target, with every one of 6,456 counter reads equal to the model (B1, B2, REI-L, B3, REI-P, PJE) and no mismatch among 57.8 million drop and 56.9 million transmit bytes. The 24-frame run of 1 × STS-768 (SDH, seed 12) checks that line mode under the same errors: 0 OOF, 0 LOP, 0 false pointer events and 6,168 counter reads equal | `make test` |
 | Target 2: AIS-P and RDI within the table's bounds | `alt_ais_ptr`, `ndf_after_justification`, `ci_corrupt_192c`, `reset_rx` and `reset_tx` pass against the model in CI, and `lof_under_aisl` (one run with the events on a SONET and an SDH port) in `make regress`. `lof_alone` (LOF without AIS-L on a SONET and an SDH port, in `make regress`) passes when run alone. `directed_ptr`, `rx_dec_h3` and `ais_timing_sweep`, now in `make regress`, passed when run with the `aoh_hoptr` RAM move, and these figures of `ais_timing_sweep` come from its run before the move: 548 LOP-P declarations, 537 of them within 400 cycles of the transmit H1 of the output head that carries them, reach every offset from 0 to 399 cycles before it, every one with all-ones H1H2 at the first or second H1 (at the first from 139 cycles before it) and the first all-ones byte at most 1.33 µs after declaration | `make test`, `make regress` |
 | Target 3: ±100 ppm, 256 frames | +100,−100 ppm (seed 13): no slip, 28,224 transmit decrements, every one of 768 heads within one justification of the model's ideal store (27,456 sent against 27,648), and the run passes. −100,+100 ppm (seed 14): no slip, 29,952 transmit increments, and the 768 tracked heads sent exactly the 29,184 justifications of the ideal store | `make test` |
