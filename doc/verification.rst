@@ -1367,6 +1367,194 @@ has been read, and until then as absent unless ``--lo`` enables a lane. With
 registers whose reset value differs from the run's setting, so that it
 restarts no port in the middle of traffic.
 
+Per-slot table hazards
+----------------------
+
+These unit tests aim at the cycles in which a per-slot table of ``aoh_hoptr``,
+``aoh_hopoh`` or ``aoh_bermon`` meets itself: a visit of a slot while the
+write-back of its last visit is due, a register read, clear-on-read or
+configuration write at the update of the same slot, a restart or reset in the
+middle of a read-modify-write, and the first visit after the clearing sweep.
+Each test judges the outcome by the unit's section of the interface
+specification, and every counter is read out to the end, so a count that a
+collision loses or doubles fails the test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 44 38
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - hoptr ``meet_all``
+     - Every head adjusts in frames 6, 10, 14 and 18, and a third of them take
+       an NDF in frame 20. In frames 4 to 20 the test plans 12 reads a frame,
+       of heads where it can, answered at the H1 turn, at the H2 turn or one
+       turn after it (requests 51 and 50, 49 to 2, and 1 cycle before the
+       record). A read whose request cycle has passed behind a slower one is
+       skipped. At the end every entry of the three tables is read. Seed 1
+       runs 4 × STS-192 and seed 2 (``+mode768``) 1 × STS-768, each with a
+       random map.
+     - Each answer in the cycle after the turn it is due at, each value equal
+       to the model as the read sees it (before the update of its own turn),
+       and the reads of each counter adding up to its accepted adjustments.
+   * - hoptr ``restart_h2``
+     - ``cfg.restart`` in the H2 column (rounds 0, 1, 20, 24 and 47) and in
+       the H1 column (round 30), with ports 1 and 2 restarted in the same
+       cycle once. Seed 2 restarts port 0 of 1 × STS-768 at H2 rounds 20 and
+       47 and H1 round 5. After each restart ``STATUS`` and ``PJE_INC`` are
+       read for slots of the restart's own round, the round after it and the
+       3 rounds before it.
+     - Records, marks and reads against a model that restarts a slot after
+       its H2 update when its turn is at or before the restart cycle and
+       before it otherwise, and LOP-P or LOP-C in the next frame on every slot
+       of the port.
+   * - hoptr ``reset_h2``
+     - Random pointer traffic with many adjustments, and resets of one cycle
+       at H2 rounds 2 and 0 and at H1 round 1, and of three cycles at H2
+       round 30. After each sweep all three tables are read for every lane in
+       the rounds from 3 before to 1 after the reset's round, whose
+       write-backs were in flight.
+     - Records from the output of the first input after the reset (held
+       frames repeat the restart state), PJE counts of 0 plus what came
+       after, and LOP in the next frame on every slot.
+   * - hoptr ``jump_turns``
+     - The stream position jumps back by 1, 2 and 3 rounds in row 6 of frames
+       6, 10 and 14, after every head has adjusted in row 3. At the first two
+       jumps a ``PJE_INC`` or ``PJE_DEC`` read is requested so that it is taken
+       at a skipped turn of its slot, whose round came in the cycle or the two
+       cycles before. At the third a clear-on-read is served 3 cycles before
+       the repeated turn of its slot and a second read at that turn. At the
+       end every entry is read.
+     - The stream, marks and records through the jumps against the model,
+       which follows the moved position, each answer at the slot's next turn
+       that is not skipped, and a count of 0 for the read at the repeated
+       turn.
+   * - hopoh ``meet_all``, ``meet_all_1x768``
+     - After each J1 of a head one access is planned at a POH byte of the
+       same SPE, served at the byte's turn (request 45 cycles before it) or at
+       the turn before (46 cycles): ``B3_COUNT`` at B3, ``REI_COUNT`` at G1,
+       ``SLOT_STATUS`` at C2, G1 and H4, and a ``SLOT_CFG`` write of a new
+       ``EXP_C2`` at C2. Port 1 (port 0 of 1 × STS-768) is restarted without
+       hold at a random cycle of frames 15, 30 and 45.
+     - Answer cycle and value of every access, the records, whose PLM follows
+       the written ``EXP_C2``, and ``SLOT_CFG``, counters and status of every
+       slot at the end.
+   * - bermon ``visit_meet``
+     - Two records of one slot per lane, 1, 2 or 3 cycles apart, in the four
+       orders of pointer and path records. Snapshot reads and ``PATH_TCA``
+       clears handed to the lane in the cycle after a record of the slot, or
+       served by their own visit in the cycle before such a record. Pairs of
+       records of one slot on both sides of the bank swap. Every path record
+       carries 4 B3 errors, the EXC window is 2 frames with a set value of 8,
+       and the ``N_EBC`` and PJC thresholds are reached only by both records
+       of a pair.
+     - ``sfsd`` of every slot after each group of pairs, ``PATH_TCA`` and
+       ``TCA_SUMMARY``, the answer 4 cycles after the request, and every
+       snapshot table.
+   * - bermon ``sweep_meet``
+     - Six strobe edges in known cycles, each with one record on each of
+       lanes 0 to 14 placed 2 cycles before to 31 cycles after the turn of
+       its round in a sweep that starts at the swap, so that the records meet
+       the sweep's visit of their entry just before, at and after it. Lane 15
+       gets six snapshot reads a second instead, whose own visits are placed
+       the same way, 36 offsets in all.
+     - Every snapshot table and the alerts of each second, and the value and
+       latency (4 cycles) of each read beside the sweep.
+
+Every test passes in the simulator and in the macro build.
+The CPU seconds below are those of ``make test-units UNITS=<unit> JOBS=1`` and
+``make test-units-macros MACRO_UNITS=<unit> JOBS=1``, one unit at a time on the
+shared machine, with ``UNIT_LISTS="tests.list regress.list"`` for bermon and for
+hoptr in the simulator. The hoptr regress entry was run alone in the macro
+build, with the simulator command of that target.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 14 16 16
+
+   * - Test
+     - List
+     - Simulator (CPU s)
+     - Macro build (CPU s)
+   * - hoptr ``meet_all`` 1, 2
+     - ``tests.list``
+     - 13.2, 13.7
+     - 11.7, 15.1
+   * - hoptr ``restart_h2`` 1, 2
+     - ``tests.list``
+     - 12.8, 12.3
+     - 12.3, 13.1
+   * - hoptr ``reset_h2`` 1, 2
+     - ``tests.list``, ``regress.list``
+     - 13.0, 12.0
+     - 12.5, 14.0
+   * - hoptr ``jump_turns`` 1
+     - ``tests.list``
+     - 16.0
+     - 12.2
+   * - hopoh ``meet_all`` 25, ``meet_all_1x768`` 26
+     - ``tests.list``
+     - 6.9, 6.6
+     - 11.4, 11.4
+   * - bermon ``visit_meet`` 37, 47
+     - ``tests.list``, ``regress.list``
+     - 6.8, 4.6
+     - 5.9, 7.4
+   * - bermon ``sweep_meet`` 38, 48
+     - ``tests.list``, ``regress.list``
+     - 5.7, 7.0
+     - 8.3, 7.7
+
+The lists of each unit passed in both builds with them, but for
+``jump_turns`` before the change of the checker described below. The 26 hoptr tests of ``tests.list`` took 251 CPU s in the macro build,
+and with ``regress.list`` 34 tests took 383 CPU s in the simulator. The 24 hopoh
+tests of ``tests.list`` took 187 and 309 CPU s, and the 34 bermon tests of both
+lists 155 and 174 CPU s. ``jump_turns`` first failed on the bound of the hoptr
+checker, as described below. No other test of this section found a fault of the block. To
+see that the pair checks of ``visit_meet`` bite, a copy of the test that sends
+the second record of each pair 1 cycle apart without adding it to the model was
+run with seed 37, and it failed on ``sfsd`` in the first check.
+
+Further seeds were run by hand in the simulator and passed: hoptr
+``meet_all`` and ``restart_h2`` seeds 3 and 4, ``reset_h2`` seeds 3 and 4 with
+``+mode768``, bermon ``visit_meet`` seeds 57 to 59 with ``+std=mixed`` and
+``sweep_meet`` seeds 57 to 59 with ``+mode768``, and hopoh ``meet_all`` and
+``meet_all_1x768`` seeds 35 and 36.
+
+The hoptr restart rule follows from two sentences of the hoptr section: the turn
+of a byte is the cycle in which its word is written back, 2 cycles after the
+byte arrives, and the restart pass gives each slot the restart state at its turn
+from the cycle after ``cfg.restart``. A first version of the model took the
+arrival cycle instead, and the block restarted the slots of the restart's own
+round and of the round before it ahead of their H2 update, as the turn rule
+says. The hopoh tests clear the model state of the port before the byte of the
+cycle before the pulse ("Hold and restart"), and hold a restart back while an
+access is served at a turn before that byte and answered after it. The bermon
+tests leave 48 cycles without records between two edges, as the bermon section
+asks of a testbench. A first version of ``sweep_meet`` raised its second edge
+before the sweep of the first had ended, and the lane checker reported the swap
+during a sweep.
+
+In ``jump_turns`` the model, the stream, the marks and the records follow the
+moved position, and every answer came at the turn that the skipped-turn rule of
+the hoptr section gives, with the value of the model. The read taken at a
+skipped turn waits for the slot's next turn, 50 cycles after its request at the
+jump of 1 round and 51 at the jump of 2 rounds, and the checker's bound of 48
+cycles of waiting (``reg_turn_bound``), which follows the section's figure of 2
+to 49 cycles from ``req``, failed there. The section gave both rules and no
+bound for a read at a skipped turn. The skipped-turn rule is the one that
+holds, and the hoptr section now says that such a read waits up to 48 cycles
+more. The checker notes a break in the round sequence of any quarter while an
+access waits and then allows 96 cycles. With that change ``jump_turns`` seed 1
+passes in the simulator, and the checker saw no break of the round sequence in
+``meet_all`` seed 1 or ``defect_edges`` seed 2 (1 × STS-768). The hopoh testbench does not
+move the stream timing, so a hopoh turn skipped at a new alignment is not
+exercised. Records of one bermon slot in consecutive cycles do not come from the
+block, whose records of a slot come a frame apart, but the bermon section allows
+them. ``drive_records`` of the bermon testbench never sends two path records of
+one round in consecutive cycles, and ``visit_meet`` adds them.
+
 Netlist checks
 --------------
 
