@@ -2,6 +2,8 @@
 
 #include "frame_builder.h"
 
+#include "options.h"
+
 #include <map>
 #include <stdexcept>
 
@@ -28,11 +30,26 @@ FrameBuilder::FrameBuilder(const RunConfig& config, int port, uint64_t seed)
   rank_of_.assign(sts_, 0);
   b2_bip_.assign(sts_, 0);
 
+  lay_out(config_.map, false);
+
+  j0_ = default_j0(config_, port_);
+  if (config_.lo_port == port_) vt_ = std::make_unique<VtBuilder>(config_, port_);
+  p_m1_ = sts_position(3, config_.mode);
+  p_m0_ = sts_position(4, config_.mode);
+}
+
+// Build the groups of the port from a map. Groups that replace running ones on the
+// line start with a new data flag, as a far end that was provisioned anew sends them.
+void FrameBuilder::lay_out(const std::array<CType, kMapEntries>& map, bool fresh) {
+  RunConfig layout = config_;
+  layout.map = map;
+  groups_.clear();
+
   // Collect groups in time order
   std::map<int, int> index_of_head;
   for (int p = 0; p < sts_; ++p) {
     const int slot = position_slot(port_, p, config_.mode);
-    const int head = head_slot(slot, config_);
+    const int head = head_slot(slot, layout);
     auto found = index_of_head.find(head);
     if (found == index_of_head.end()) {
       if (head != slot) throw std::runtime_error("map: group head of slot " + std::to_string(slot) + " is not first in time");
@@ -42,6 +59,7 @@ FrameBuilder::FrameBuilder(const RunConfig& config, int port, uint64_t seed)
       group.offset = static_cast<uint16_t>(rng_.below(kOffsets));
       if (config_.pointer >= 0) group.offset = static_cast<uint16_t>(config_.pointer);
       group.j1 = default_j1(config_, port_, head);
+      group.resume = fresh;
       found = index_of_head.emplace(head, static_cast<int>(groups_.size())).first;
       groups_.push_back(group);
     }
@@ -56,11 +74,6 @@ FrameBuilder::FrameBuilder(const RunConfig& config, int port, uint64_t seed)
     group.b = units * group.size;
     group.spe = static_cast<uint32_t>(rng_.below(256));
   }
-
-  j0_ = default_j0(config_, port_);
-  if (config_.lo_port == port_) vt_ = std::make_unique<VtBuilder>(config_, port_);
-  p_m1_ = sts_position(3, config_.mode);
-  p_m0_ = sts_position(4, config_.mode);
 }
 
 FrameBuilder::Group* FrameBuilder::group_of_slot(int slot) {
@@ -344,6 +357,10 @@ void FrameBuilder::build(uint64_t frame, const std::vector<ScenarioEvent>& event
   for (auto& group : groups_) {
     group.action = PtrAction::none;
     group.ci_bad = false;
+  }
+  for (const auto& event : events) {
+    if (event.frame == frame && event.port == port_ && event.action == "regroup")
+      lay_out(port_map(config_, port_, event.args.at(0)), true);
   }
   for (const auto& event : events) {
     if (event.frame == frame && event.port == port_) apply_event(event);

@@ -1,6 +1,7 @@
 // Receive frame builder
 #pragma once
 
+#include <array>
 #include <cstdint>
 #include <memory>
 #include <string>
@@ -71,6 +72,7 @@ class FrameBuilder {
     int h4_stuck = -1;
   };
 
+  void lay_out(const std::array<CType, kMapEntries>& map, bool fresh);
   void apply_event(const ScenarioEvent& event);
   void plan_pointers(uint64_t frame);
   uint16_t pointer_of(const Group& group, bool head) const;

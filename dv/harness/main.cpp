@@ -83,7 +83,12 @@ class Harness {
     rx_.next_edge = rx_.period / 2;
     tx_.next_edge = tx_.period / 2 + rng_.below(tx_.period);
     serdes_.on_frame = [this](int port, uint64_t frame) { frame_started(port, frame); };
-    serdes_.on_built = [this](int port, uint64_t) { silent_jumps(port); };
+    serdes_.on_built = [this](int port, uint64_t frame) {
+      silent_jumps(port);
+      line_regroup(port, frame);
+    };
+    map_pending_ = config_.map;
+    tx_map_ = config_.map;
     drop_monitor_.line_offset = [this](int slot) { return serdes_.builder(lane_port(slot % 16, config_.mode)).offset_of(slot); };
 #if AOH_HAVE_MODEL
     tx_monitor_.source_head = [this](int slot) { return model_.source_head(slot); };
@@ -117,6 +122,8 @@ class Harness {
   void port_read(const ScenarioEvent& event);
   void disturb_payload(const ScenarioEvent& event);
   void silent_jumps(int port);
+  void line_regroup(int port, uint64_t frame);
+  void follow_map(const AxiAccess& access);
   void register_event(const ScenarioEvent& event);
   void xc_event(const ScenarioEvent& event);
   void path_event(const ScenarioEvent& event);
@@ -178,6 +185,13 @@ class Harness {
   uint64_t probes_checked_ = 0;
   std::vector<std::string> failures_;
   std::array<bool, kSlots> tx_waits_{};
+
+  // Map written to the block and not yet applied, the ports it touches, and the map
+  // whose groups the transmit monitor checks
+  std::array<CType, kMapEntries> map_pending_{};
+  std::array<bool, kPorts> map_marked_{};
+  bool map_hold_ = false;
+  std::array<CType, kMapEntries> tx_map_{};
 
   // Register events held back by a number of receive rows
   std::vector<std::pair<uint64_t, ScenarioEvent>> delayed_;
@@ -359,6 +373,59 @@ void Harness::silent_jumps(int port) {
       if (cut.justification) tx_monitor_.payload.disturb(output, tx_frame(output), kJumpSettleFrames + 1, true);
       else tx_monitor_.payload.jump(output, cut.spe, cut.unit, tx_frame(output), kJumpSettleFrames + 1);
     }
+  }
+}
+
+// The far end lays out the groups of a port afresh. The drop tracker takes them at once
+// and waits for the new marks. Until the block's map follows, the transmit side carries
+// the line under the old groups, which no tracker can follow, so the port's outputs stay
+// blind until the transmit monitor takes a new map.
+void Harness::line_regroup(int port, uint64_t frame) {
+  for (const auto& event : config_.events) {
+    if (event.frame != frame || event.port != port || event.action != "regroup") continue;
+    config_.map = port_map(config_, port, event.args.at(0));
+    drop_monitor_.payload.regroup(config_, port, drop_monitor_.frames, 6);
+    std::printf("rx frame %" PRIu64 ": line of port %d regrouped as %s\n", frame, port, event.args.at(0).c_str());
+    bool followed = true;
+    for (int entry = 0; entry < kMapEntries; ++entry) {
+      if (lane_port(entry / 16, config_.mode) == port) followed = followed && tx_map_[entry] == config_.map[entry];
+    }
+    if (followed) continue;
+    for (int p = 0; p < config_.sts_per_port(); ++p) {
+      const int slot = position_slot(port, p, config_.mode);
+      tx_monitor_.payload.disturb(slot, tx_frame(slot), PayloadTracker::kMapWait + 1, true);
+    }
+  }
+}
+
+// Follow the map writes as the block applies them: at the first frame boundary after a
+// write, or after HOLD is cleared
+void Harness::follow_map(const AxiAccess& access) {
+  if (!access.write || access.resp != 0) return;
+  const uint32_t base = AOH_REGION_BASE(AOH_REGION_CSR);
+  if (access.addr == base + AOH_CSR_CFG_CTRL) {
+    map_hold_ = access.data & AOH_CSR_CFG_CTRL_HOLD;
+  } else if (access.addr >= base + AOH_CSR_CONCAT(0) && access.addr < base + AOH_CSR_CONCAT(kMapEntries)) {
+    const int entry = static_cast<int>(access.addr - base - AOH_CSR_CONCAT(0)) / 4;
+    map_pending_[entry] = static_cast<CType>(access.data & 7);
+    map_marked_[lane_port(entry / 16, config_.mode)] = true;
+  } else {
+    return;
+  }
+  if (map_hold_) return;
+  for (int port = 0; port < config_.ports(); ++port) {
+    if (!map_marked_[port]) continue;
+    map_marked_[port] = false;
+    bool same = true;
+    for (int entry = 0; entry < kMapEntries; ++entry) {
+      if (lane_port(entry / 16, config_.mode) != port) continue;
+      same = same && tx_map_[entry] == map_pending_[entry];
+      tx_map_[entry] = map_pending_[entry];
+    }
+    if (same) continue;
+    tx_monitor_.regroup(port, map_pending_);
+    std::printf("tx frame %" PRIu64 ": map of port %d rewritten, transmit groups follow at the next frame\n",
+                tx_monitor_.stats(port).frames, port);
   }
 }
 
@@ -702,6 +769,7 @@ void Harness::axi_done(const AxiAccess& access) {
 #if AOH_HAVE_MODEL
   model_.axi(access.write, access.addr, access.data, access.resp, tx_.cycles);
 #endif
+  follow_map(access);
   if (access.resp == -1) fail(axi_.first_error);
 }
 

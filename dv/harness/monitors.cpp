@@ -21,6 +21,27 @@ PayloadTracker::PayloadTracker(const RunConfig& config, bool deferred) : slots_(
   }
 }
 
+void PayloadTracker::regroup(const RunConfig& config, int port, uint64_t frame, int frames) {
+  std::map<int, int> members;
+  for (int p = 0; p < config.sts_per_port(); ++p) {
+    const int slot = position_slot(port, p, config.mode);
+    Slot& state = slots_[slot];
+    state.head = head_slot(slot, config);
+    state.size = group_size(config.map[slot_entry(slot)]);
+    state.rank = members[state.head]++;
+    state.follow = false;
+    state.wait_offset = false;
+    state.cut_spe = -1;
+    state.held_length = 0;
+    state.held_breaks = 0;
+    state.held_bytes = 0;
+
+    // End the open-ended blindness of a line that ran ahead of the map
+    if (state.blind_until > frame + kMapWait) state.blind_until = 0;
+    disturb(slot, frame, frames, true);
+  }
+}
+
 void PayloadTracker::error(const char* what, int slot, uint64_t frame) {
   const bool order = std::string(what) != "payload byte";
   if (!first_error.empty() && (!order || !first_break.empty())) return;
@@ -232,20 +253,29 @@ TxMonitor::TxMonitor(const RunConfig& config) : payload(config, true), config_(c
     state.b2_running.assign(sts_, 0);
     state.b2_previous.assign(sts_, 0);
     state.h1.assign(sts_, 0);
-    std::map<int, int> index_of_head;
-    std::map<int, int> members;
-    group_of_[port].resize(sts_);
-    rank_of_[port].resize(sts_);
-    for (int p = 0; p < sts_; ++p) {
-      const int head = head_slot(position_slot(port, p, config.mode), config);
-      auto found = index_of_head.emplace(head, static_cast<int>(index_of_head.size())).first;
-      group_of_[port][p] = found->second;
-      rank_of_[port][p] = members[head]++;
-    }
-    state.groups.resize(index_of_head.size());
-    members_[port].resize(index_of_head.size());
-    for (int p = 0; p < sts_; ++p) members_[port][group_of_[port][p]].push_back(position_slot(port, p, config.mode));
+    lay_out(port, config);
   }
+}
+
+void TxMonitor::lay_out(int port, const RunConfig& config) {
+  std::map<int, int> index_of_head;
+  std::map<int, int> members;
+  group_of_[port].assign(sts_, 0);
+  rank_of_[port].assign(sts_, 0);
+  for (int p = 0; p < sts_; ++p) {
+    const int head = head_slot(position_slot(port, p, config.mode), config);
+    auto found = index_of_head.emplace(head, static_cast<int>(index_of_head.size())).first;
+    group_of_[port][p] = found->second;
+    rank_of_[port][p] = members[head]++;
+  }
+  ports_[port].groups.assign(index_of_head.size(), GroupState());
+  members_[port].assign(index_of_head.size(), {});
+  for (int p = 0; p < sts_; ++p) members_[port][group_of_[port][p]].push_back(position_slot(port, p, config.mode));
+}
+
+void TxMonitor::regroup(int port, const std::array<CType, kMapEntries>& map) {
+  ports_[port].regroup = true;
+  ports_[port].map = map;
 }
 
 void TxMonitor::reset() {
@@ -474,6 +504,15 @@ void TxMonitor::byte(int port, uint8_t raw) {
   state.b2_previous.swap(state.b2_running);
   std::fill(state.b2_running.begin(), state.b2_running.end(), 0);
   state.have_previous = true;
+
+  // Take the new groups at the frame boundary at which the block takes its map
+  if (state.regroup) {
+    state.regroup = false;
+    RunConfig layout = config_;
+    layout.map = state.map;
+    lay_out(port, layout);
+    payload.regroup(layout, port, state.frame, 2);
+  }
   if (state.frame_bad) {
     ++state.stats.a1a2_errors;
     if (++state.bad_frames >= 2) {

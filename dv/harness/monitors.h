@@ -41,6 +41,12 @@ class PayloadTracker {
   // Take the pattern of another source group from here on
   void follow(int slot, int head, uint64_t frame);
 
+  // Frames that a slot stays blind while the line waits for a new map
+  static constexpr uint64_t kMapWait = 1u << 20;
+
+  // Take the groups of a port from a new map, and leave its slots blind for frames frames
+  void regroup(const RunConfig& config, int port, uint64_t frame, int frames);
+
   // Count or drop the held errors of a slot at its next pointer
   void settle(int slot, bool excused);
 
@@ -108,6 +114,9 @@ class TxMonitor {
   void word(const uint8_t data[kLanes]);
   void reset();
 
+  // Check a port against the groups of a new map from its next frame on
+  void regroup(int port, const std::array<CType, kMapEntries>& map);
+
   struct PortStats {
     bool in_frame = false;
     uint64_t frames = 0;
@@ -168,9 +177,12 @@ class TxMonitor {
     uint64_t frame = 0;
     int dcc_next[2] = {-1, -1};
     PortStats stats;
+    bool regroup = false;
+    std::array<CType, kMapEntries> map{};
   };
 
   void byte(int port, uint8_t raw);
+  void lay_out(int port, const RunConfig& config);
   void pointer(Port& state, int port, int p, uint8_t h1, uint8_t h2);
   void violation(Port& state, int port, int slot, const char* what);
   void dcc(Port& state, int port, int line, uint8_t value);

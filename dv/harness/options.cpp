@@ -147,6 +147,17 @@ void parse_map(const std::string& text, RunConfig& config) {
   }
 }
 
+std::array<CType, kMapEntries> port_map(const RunConfig& config, int port, const std::string& text) {
+  RunConfig laid_out = config;
+  laid_out.map.fill(CType::sts1);
+  parse_map(text, laid_out);
+  std::array<CType, kMapEntries> map = config.map;
+  for (int entry = 0; entry < kMapEntries; ++entry) {
+    if (lane_port(entry / 16, config.mode) == port) map[entry] = laid_out.map[entry];
+  }
+  return map;
+}
+
 std::string map_text(const RunConfig& config) {
   std::string text;
   for (int port = 0; port < config.ports(); ++port) {
@@ -211,10 +222,21 @@ void load_scenario(const std::string& path, RunConfig& config) {
                                   "ais_l", "rdi_l",  "k1",  "k2",       "s1",       "m1",    "m0",   "oof",
                                   "b1",   "b2",      "los", "slip",     "ber",      "rx_reset", "tx_reset",
                                   "write", "read",   "pm",  "xc_swap",  "check",    "xc",    "bermon", "txoh",
-                                  "ais_sweep", "vt", "h4",  "poh",      "pje",     "port_read", "sncp_snapshot"};
+                                  "ais_sweep", "vt", "h4",  "poh",      "pje",     "port_read", "sncp_snapshot",
+                                  "regroup"};
     bool found = false;
     for (const char* name : known) found = found || event.action == name;
     if (!found) throw std::runtime_error(path + ":" + std::to_string(line) + ": unknown action '" + event.action + "'");
+
+    // Check a new group layout of the line here, so that a bad list stops the run before it starts
+    if (event.action == "regroup") {
+      if (event.args.size() != 1) throw std::runtime_error(path + ":" + std::to_string(line) + ": regroup needs one map list");
+      try {
+        port_map(config, event.port, event.args[0]);
+      } catch (const std::exception& error) {
+        throw std::runtime_error(path + ":" + std::to_string(line) + ": " + error.what());
+      }
+    }
     config.events.push_back(event);
   }
 }

@@ -1,6 +1,7 @@
 // Command line and scenario files
 #pragma once
 
+#include <array>
 #include <string>
 
 #include "stim.h"
@@ -26,6 +27,9 @@ Options parse_options(int argc, char** argv);
 
 // Fill the concatenation map from a --map list
 void parse_map(const std::string& text, RunConfig& config);
+
+// Map with the entries of one port laid out afresh from a --map list, the others kept
+std::array<CType, kMapEntries> port_map(const RunConfig& config, int port, const std::string& text);
 
 // Map entries of each lane as digits of the group type, one line per port
 std::string map_text(const RunConfig& config);
