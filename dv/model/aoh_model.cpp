@@ -162,6 +162,11 @@ struct Model::TransmitSink : PayloadSink {
     if (model->sncp_->local(slot, model->tx_cycle_)) return;
     const int source = model->source_of(slot);
     if (model->port_of(source) >= static_cast<int>(model->rx_sinks_.size())) return;
+    if (model->store_underflow(model->port_of(source))) {
+      synced[slot] = false;
+      lookahead[slot].clear();
+      return;
+    }
     ReceiveSink& rx = *model->rx_sinks_[model->port_of(source)];
     if (!synced[slot]) {
       align(slot, source, entry, rx);
@@ -780,6 +785,18 @@ bool Model::may_send_ones(int input) const {
   return (rx_slot_flags_[input] & kDefectFlags) != 0;
 }
 
+// A restart of a running port stops the writes into its stores at once, while the
+// transmit side reads on until AIS-P of the first LOP record takes over. Reads of an
+// empty store return whatever it holds (es section), so the outputs fed by the port
+// are not judged from the restart to the end of the AIS bound after that record.
+bool Model::store_underflow(int port) const {
+  if (port >= config_.ports() || rx_ports_[port]->restart_cycle() == 0) return false;
+  const double start = rx_time(rx_ports_[port]->restart_cycle());
+  const double end = start + (1 + rx_ports_[port]->rules().ais_bound_frames) * kFrameNs;
+  const double now = tx_time(tx_cycle_);
+  return now >= start && now < end;
+}
+
 bool Model::transmit_running(int port) const {
   return !tx_in_reset_ && tx_ports_[port]->in_frame() && tx_frames_seen_[port] >= 3;
 }
@@ -888,7 +905,8 @@ void Model::ais_onset(int tx_port, int tx_slot) {
   }
   const bool passed_on = now - rx_ones_seen_ns_[slot] < 2 * kFrameNs && rx_ones_seen_ns_[slot] > 0.0;
   // An onset soon after a source change still meets its declaration, but is not judged without one
-  if (!expected && !passed_on && !sncp_->changed_recently(tx_slot, tx_cycle_) && !rx_ports_[port]->ones_now(slot) &&
+  if (!expected && !passed_on && !store_underflow(port) && !sncp_->changed_recently(tx_slot, tx_cycle_) &&
+      !rx_ports_[port]->ones_now(slot) &&
       rx_slot_quiet_frames_[slot] >= 4 && !rx_ports_[port]->oof() && !rx_los_[port] && rx_ports_[port]->in_frame()) {
     // The receive frame that declares a slot defect is closed only after the onset, so judge it then
     early_onsets_.push_back({port, slot, now, tx_sinks_[tx_port]->ones_start[tx_slot], tx_cycle_, false, ""});

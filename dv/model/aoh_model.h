@@ -100,6 +100,7 @@ class Model {
   void counter_read(uint32_t addr, uint32_t value, double now);
   void status_read(uint32_t region, uint32_t offset, uint32_t value);
   bool transmit_running(int port) const;
+  bool store_underflow(int port) const;
   bool may_send_ones(int input) const;
   bool ais_excused(int port, int slot) const;
   void finish();

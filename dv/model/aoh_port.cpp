@@ -401,6 +401,7 @@ void PortModel::frame_end() {
     configure(pending_config_);
     restart_slots();
     restarts_++;
+    restart_cycle_ = cycle_;
   }
 
   // Start the next frame

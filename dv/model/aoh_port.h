@@ -106,6 +106,7 @@ class PortModel {
   const std::vector<FrameRecord>& history() const { return history_; }
   uint64_t realignments() const { return realignments_; }
   uint64_t restarts() const { return restarts_; }
+  uint64_t restart_cycle() const { return restart_cycle_; }
   const aoh::RunConfig& active() const { return config_; }
 
   // Path settings of a slot, written through region 5 (SLOT_CFG) and region 6 (expected trace)
@@ -219,6 +220,7 @@ class PortModel {
   aoh::RunConfig pending_config_;
   bool restart_pending_ = false;
   uint64_t restarts_ = 0;
+  uint64_t restart_cycle_ = 0;
   int port_;
   PayloadSink* sink_;
   Rules rules_;
