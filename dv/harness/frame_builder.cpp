@@ -38,11 +38,14 @@ FrameBuilder::FrameBuilder(const RunConfig& config, int port, uint64_t seed)
   p_m0_ = sts_position(4, config_.mode);
 }
 
-// Build the groups of the port from a map. Groups that replace running ones on the
-// line start with a new data flag, as a far end that was provisioned anew sends them.
+// Build the groups of the port from a map. A group with the same head and size as
+// before runs on, and a new one starts with a new data flag, as a far end that was
+// provisioned anew sends it.
 void FrameBuilder::lay_out(const std::array<CType, kMapEntries>& map, bool fresh) {
   RunConfig layout = config_;
   layout.map = map;
+  std::map<int, Group> running;
+  for (const Group& group : groups_) running.emplace(group.head, group);
   groups_.clear();
 
   // Collect groups in time order
@@ -68,8 +71,13 @@ void FrameBuilder::lay_out(const std::array<CType, kMapEntries>& map, bool fresh
     rank_of_[p] = group.size++;
   }
 
-  // Start every stream so that its J1 lies at the group's offset
+  // Start every new stream so that its J1 lies at the group's offset
   for (auto& group : groups_) {
+    const auto before = running.find(group.head);
+    if (before != running.end() && before->second.size == group.size) {
+      group = before->second;
+      continue;
+    }
     const int units = ((522 - group.offset) % kOffsets + kOffsets) % kOffsets;
     group.b = units * group.size;
     group.spe = static_cast<uint32_t>(rng_.below(256));
