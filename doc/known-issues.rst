@@ -501,10 +501,29 @@ Weaknesses
        windows. The drop marks of a VT are judged from its first record on,
        because the marks before it are the subject of ``lo/ais_restart``.
    * - Map change at the top level
-     - ``map_restart`` restarts a port by rewriting its map with the types the
-       line carries and a new vote rule. The frame builder keeps the groups
-       of the line for the whole run, so a change of group types on a running
-       port is not run at the top level.
+     - ``map_regroup`` and ``map_regroup_lag`` change the group types of one
+       lane on a SONET and an SDH port of 4 × STS-192, between four STS-3c
+       and an STS-12c with STS-1s. No run changes an STS-48c or larger group
+       or a port of 1 × STS-768. The SNCP and PM models keep the groups of the
+       start of the run, so a regrouped port must not be under SNCP or judged
+       across a PM edge. The transmit monitor, like the model, takes the new
+       groups at the first transmit frame after the write that releases the
+       map is answered. If the block takes the map at a transmit frame
+       boundary that falls between the write and its answer, both expect the
+       new groups one frame after the block sends them. The runs place the
+       release in mid-frame on the receive side, but where it falls in the
+       transmit frame was not measured.
+   * - Transmit payload after a restart
+     - A restart of a running port stops the writes into its stores, and the
+       transmit side reads on until AIS-P of the first LOP record. Reads of
+       an empty store return whatever it holds (elastic store section), so
+       the model does not judge the transmit payload or the all-ones onsets
+       of the outputs fed by the port from the restart to the end of the AIS
+       bound after that record (one frame plus the bound). The block counts
+       one slip on every slot of the port at each restart. Before this window
+       was left free, ``map_restart`` with seed 92 failed on 8 transmit bytes
+       and one all-ones onset in it, ``map_regroup`` with seed 92 on four
+       all-ones onsets and ``map_regroup_lag`` with seed 92 on ten.
    * - Path PM model
      - The model takes ``N_DS`` and ``F_DS`` from its frame records with one
        frame of slack at each edge, and judges ``PATH_TCA`` and

@@ -1281,6 +1281,13 @@ The runs use these options and scenario actions.
    * - ``port_read``
      - Reads the configuration of the port and the path configuration and
        counts of its heads.
+   * - ``regroup LIST``
+     - The line lays out the groups of the event's port from ``LIST`` (as
+       ``--map``) from this frame on. A group with the same head and size runs
+       on, and every other starts with NDF. ``map_regroup`` (seed 91, 34
+       frames) rewrites the map for the same frame boundary and
+       ``map_regroup_lag`` (seed 92, 37 frames) two frames apart in either
+       order, both in ``make regress``.
    * - ``cycle N`` after a register action
      - Holds the action back by ``N`` receive cycles, as ``row N`` does by
        rows.
