@@ -37,7 +37,7 @@ void PayloadTracker::regroup(const RunConfig& config, int port, uint64_t frame, 
     state.held_bytes = 0;
 
     // End the open-ended blindness of a line that ran ahead of the map
-    if (state.blind_until > frame + kMapWait) state.blind_until = 0;
+    if (state.blind_until > kMapWait) state.blind_until = 0;
     disturb(slot, frame, frames, true);
   }
 }
