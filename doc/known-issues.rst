@@ -503,8 +503,9 @@ Weaknesses
    * - Map change at the top level
      - ``map_regroup`` and ``map_regroup_lag`` change the group types of one
        lane on a SONET and an SDH port of 4 × STS-192, between four STS-3c
-       and an STS-12c with STS-1s. No run changes an STS-48c or larger group
-       or a port of 1 × STS-768. The SNCP and PM models keep the groups of the
+       and an STS-12c with STS-1s, and ``map_regroup_768`` splits an STS-48c
+       of 1 × STS-768 into four STS-12c and joins them again. No run changes
+       an STS-192c or STS-768c. The SNCP and PM models keep the groups of the
        start of the run, so a regrouped port must not be under SNCP or judged
        across a PM edge. The transmit monitor, like the model, takes the new
        groups at the first transmit frame after the write that releases the

@@ -1287,7 +1287,8 @@ The runs use these options and scenario actions.
        on, and every other starts with NDF. ``map_regroup`` (seed 91, 34
        frames) rewrites the map for the same frame boundary and
        ``map_regroup_lag`` (seed 92, 37 frames) two frames apart in either
-       order, both in ``make regress``.
+       order, and ``map_regroup_768`` (seed 93, 34 frames) does the first on
+       1 × STS-768, all in ``make regress``.
    * - ``cycle N`` after a register action
      - Holds the action back by ``N`` receive cycles, as ``row N`` does by
        rows.
