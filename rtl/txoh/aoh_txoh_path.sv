@@ -49,8 +49,8 @@ module aoh_txoh_path
     logic [4:0] count;
   } rdi_hold_t;
 
-  // Repair the H1H2 of a changed source
-  function automatic logic [15:0] repair_pointer(input logic increment, input logic [3:0] h1,
+  // Repair the H1H2 of a changed source, less the NDF bits that it always sends
+  function automatic logic [11:0] repair_pointer(input logic increment, input logic [3:0] h1,
                                                  input logic [8:0] h2);
     offset_t raw;
     offset_t plain;
@@ -65,7 +65,7 @@ module aoh_txoh_path
     end else begin
       fixed = raw;
     end
-    repair_pointer = {NDF_ON, h1[3:2], fixed};
+    repair_pointer = {h1[3:2], fixed};
   endfunction
 
   active_t     [  LANES-1:0][ROUNDS-1:0] active;
@@ -283,7 +283,7 @@ module aoh_txoh_path
     logic      [       8:0] h1_saved      [ROUNDS];
     logic      [ROUNDS-1:0] src_pending;
     logic      [ROUNDS-1:0] fix_valid;
-    logic      [      15:0] fix_word      [ROUNDS];
+    logic      [      11:0] fix_word      [ROUNDS];
     rdi_hold_t              rdi_hold      [ROUNDS];
     byte_t                  b3_acc        [ROUNDS];
     byte_t                  b3_hold       [ROUNDS];
@@ -291,7 +291,7 @@ module aoh_txoh_path
     logic                   in_head;
     logic                   in_fix;
     logic      [       8:0] in_h1_word;
-    logic      [      15:0] in_repaired;
+    logic      [      11:0] in_repaired;
 
     std_e                   std_s1;
     rdi_hold_t              hold_now;
@@ -390,7 +390,7 @@ module aoh_txoh_path
           byte_s1[l] = data_s1[l];
           if ((tt_s1.row == 4'd3) && fix_valid[tt_s1.round]) begin
             if (tt_s1.col == 7'd0) begin
-              byte_s1[l] = fix_word[tt_s1.round][15:8];
+              byte_s1[l] = {NDF_ON, fix_word[tt_s1.round][11:8]};
             end else if (tt_s1.col == 7'd1) begin
               byte_s1[l] = fix_word[tt_s1.round][7:0];
             end
