@@ -78,17 +78,12 @@ def check_unit(config, unit, args):
     if not filecmp.cmp(os.path.join(synth_folder, "netlist.v"), paths["1_2_yosys.v"], shallow=False):
         raise CheckError(f"{unit}: the layout did not start from the netlist of {synth_folder}")
 
-    # Inputs lie one folder below the working folder, as copies
+    # Write the reference from the RTL, with the unit's defines
     work = os.path.realpath(os.path.join(args.build, unit))
     shutil.rmtree(work, ignore_errors=True)
-    inputs = os.path.join(work, "in")
-    os.makedirs(inputs)
-    shutil.copy(paths["6_final.v"], os.path.join(inputs, "net.v"))
-    shutil.copytree(os.path.join(synth_folder, "stages"), os.path.join(inputs, "stages"))
-
-    # Write the reference from the RTL, with the unit's defines
+    os.makedirs(work)
     files, defines = unit_files(config, job)
-    command = ["gatesyn", "ref", "--top", job["top"], "-o", "in/ref.v", "--findings", "in/findings.txt"]
+    command = ["gatesyn", "ref", "--top", job["top"], "-o", "ref.v", "--findings", "findings.txt"]
     for lib in config["lib"]:
         command += ["--lib", lib]
     for name in defines:
@@ -96,54 +91,88 @@ def check_unit(config, unit, args):
     code = run(command + files, os.path.join(work, "ref.log"), work)
     if code != 0:
         raise CheckError(f"{unit}: gatesyn ref ended with {code}, see {work}/ref.log")
-    with open(os.path.join(inputs, "findings.txt")) as handle:
+    with open(os.path.join(work, "findings.txt")) as handle:
         kinds = {line.split()[0] for line in handle if line.strip()}
     if "stop" in kinds:
-        raise CheckError(f"{unit}: gatesyn ref wrote no reference, see {inputs}/findings.txt")
+        raise CheckError(f"{unit}: gatesyn ref wrote no reference, see {work}/findings.txt")
     golden_x = "dont_care" if kinds & set(X_FINDINGS) else "free"
 
-    # Write the job. With two clocks the pulse and crossing guards are off.
     clocks = clock_ports(paths["6_final.sdc"])
+    libs = job_libraries(config, paths["6_final.v"])
+    if not args.chain:
+        proofs = [("rtl_layout", paths["6_final.v"], "routed netlist against the RTL")]
+    else:
+        proofs = [("synth_layout", paths["6_final.v"], "routed netlist against the synthesized one"),
+                  ("rtl_synth", paths["1_2_yosys.v"], "synthesized netlist against the RTL")]
+
+    # Run every proof of the unit, and pass it only if all pass
+    passed = True
+    for name, candidate, title in proofs:
+        folder = os.path.join(work, name)
+        inputs = os.path.join(folder, "in")
+        os.makedirs(inputs)
+        shutil.copy(candidate, os.path.join(inputs, "net.v"))
+        if name == "synth_layout":
+            # The synthesized netlist is the golden here, and each register
+            # pairs with its namesake in the routed one
+            shutil.copy(paths["1_2_yosys.v"], os.path.join(inputs, "golden.v"))
+            lines = job_lines(job["top"], "['in/golden.v']", "['in/net.v']", libs, clocks, args)
+            lines += ["mode: strict", "registers: paired", "search: points"]
+        else:
+            for suffix in ("", ".boxes"):
+                shutil.copy(os.path.join(work, "ref.v" + suffix), os.path.join(inputs, "ref.v" + suffix))
+            shutil.copytree(os.path.join(synth_folder, "stages"), os.path.join(inputs, "stages"))
+            lines = job_lines(job["top"], "['in/ref.v', 'in/ref.v.boxes']", "['in/net.v', 'in/ref.v.boxes']",
+                              libs, clocks, args)
+            lines += ["mode: replace", f"golden_x: {golden_x}", "coarse_cells: true", "hints: ['in/stages']"]
+        # With two clocks the pulse and crossing guards are off
+        if len(clocks) > 1:
+            lines.append("control_rule: off")
+        with open(os.path.join(folder, "job.yaml"), "w") as handle:
+            handle.write("\n".join(lines) + "\n")
+
+        print(f"eqcheck: {unit}: proving the {title}, {len(clocks)} clock(s)", flush=True)
+        code = run(["eqcheck", "--config", "job.yaml"], os.path.join(folder, "run.log"), folder,
+                   timeout=args.budget + 300)
+        with open(os.path.join(folder, "run.log")) as handle:
+            verdicts = re.findall(r"Verdict: (.*)$", handle.read(), re.M)
+        minutes = (time.time() - start) / 60
+        verdict = verdicts[-1] if verdicts else "no verdict"
+        print(f"eqcheck: {unit}: {name}: exit {code} after {minutes:.1f} min: {verdict}", flush=True)
+        passed = passed and code == 0
+    return passed
+
+
+def job_libraries(config, netlist_path):
     # Give the macros that the netlist holds their own libraries, so that
     # eqcheck compares them at their pins as boxes
-    with open(paths["6_final.v"]) as handle:
+    with open(netlist_path) as handle:
         netlist = handle.read()
-    cells = []
+    libs = []
     for lib in config["lib"]:
         macro = os.path.basename(lib).split(".")[0]
         if "/fake" not in lib or re.search(rf"^\s*{re.escape(macro)}\s", netlist, re.M):
-            cells.append(lib)
+            libs.append(lib)
+    return libs
+
+
+def job_lines(top, golden, candidate, libs, clocks, args):
     lines = [
         "input_paths:",
-        "  - ['in/ref.v', 'in/ref.v.boxes']",
-        "  - ['in/net.v', 'in/ref.v.boxes']",
-        f"verilog_design1_top: '{job['top']}'",
-        f"verilog_design2_top: '{job['top']}'",
-        "liberty_files: [" + ", ".join(f"'{lib}'" for lib in cells) + "]",
-        "mode: replace",
-        f"golden_x: {golden_x}",
-        "coarse_cells: true",
+        f"  - {golden}",
+        f"  - {candidate}",
+        f"verilog_design1_top: '{top}'",
+        f"verilog_design2_top: '{top}'",
+        "liberty_files: [" + ", ".join(f"'{lib}'" for lib in libs) + "]",
         "clock: [" + ", ".join(f"'{clock}'" for clock in clocks) + "]",
-        "hints: ['in/stages']",
         f"budget_wall_s: {args.budget}",
         f"threads: {args.threads}",
         "report_json: report.json",
         "log_file: eqcheck.log",
     ]
-    if len(clocks) > 1:
-        lines.append("control_rule: off")
-    with open(os.path.join(work, "job.yaml"), "w") as handle:
-        handle.write("\n".join(lines) + "\n")
-
-    print(f"eqcheck: {unit}: proving {len(clocks)} clock(s), golden_x {golden_x}", flush=True)
-    code = run(["eqcheck", "--config", "job.yaml"], os.path.join(work, "run.log"), work,
-               timeout=args.budget + 300)
-    with open(os.path.join(work, "run.log")) as handle:
-        verdicts = re.findall(r"Verdict: (.*)$", handle.read(), re.M)
-    minutes = (time.time() - start) / 60
-    verdict = verdicts[-1] if verdicts else "no verdict"
-    print(f"eqcheck: {unit}: exit {code} after {minutes:.1f} min: {verdict}", flush=True)
-    return code == 0
+    if args.rss_gb:
+        lines.append(f"budget_rss_gb: {args.rss_gb}")
+    return lines
 
 
 def main():
@@ -153,6 +182,9 @@ def main():
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "eqcheck"))
     parser.add_argument("--threads", type=int, default=2)
     parser.add_argument("--budget", type=int, default=1800, help="seconds of one proof")
+    parser.add_argument("--rss-gb", type=int, default=14, help="memory of one proof in GB, 0 for no cap")
+    parser.add_argument("--chain", action="store_true",
+                        help="prove the synthesized netlist against the RTL and the routed one against it")
     parser.add_argument("units", nargs="+")
     args = parser.parse_args()
 

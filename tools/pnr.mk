@@ -62,7 +62,10 @@ build/pnr/%/flow.done: build/synth/%/netlist.v $(PNR_INPUTS)
 	if [ $$status -ne 0 ]; then tail -20 build/pnr/$*/flow.log; exit 1; fi
 	@touch $@
 
-# Prove each routed unit netlist equal to its RTL
+# Prove each routed unit netlist equal to its RTL. EQUIV_ARGS takes the
+# options of tools/eqcheck.py, for example --budget 7200 or --chain.
+EQUIV_ARGS ?=
+
 .PHONY: eqcheck
 eqcheck:
-	python3 tools/eqcheck.py $(UNITS)
+	python3 tools/eqcheck.py $(EQUIV_ARGS) $(UNITS)
