@@ -80,8 +80,7 @@ def check_unit(config, unit, args):
 
     # Write the reference from the RTL, with the unit's defines
     work = os.path.realpath(os.path.join(args.build, unit))
-    shutil.rmtree(work, ignore_errors=True)
-    os.makedirs(work)
+    os.makedirs(work, exist_ok=True)
     files, defines = unit_files(config, job)
     command = ["gatesyn", "ref", "--top", job["top"], "-o", "ref.v", "--findings", "findings.txt"]
     for lib in config["lib"]:
@@ -99,16 +98,24 @@ def check_unit(config, unit, args):
 
     clocks = clock_ports(paths["6_final.sdc"])
     libs = job_libraries(config, paths["6_final.v"])
-    if not args.chain:
-        proofs = [("rtl_layout", paths["6_final.v"], "routed netlist against the RTL")]
+    proofs = {
+        "rtl_layout": (paths["6_final.v"], "routed netlist against the RTL"),
+        "synth_layout": (paths["6_final.v"], "routed netlist against the synthesized one"),
+        "rtl_synth": (paths["1_2_yosys.v"], "synthesized netlist against the RTL"),
+    }
+    if args.step:
+        steps = args.step
+    elif args.chain:
+        steps = ["synth_layout", "rtl_synth"]
     else:
-        proofs = [("synth_layout", paths["6_final.v"], "routed netlist against the synthesized one"),
-                  ("rtl_synth", paths["1_2_yosys.v"], "synthesized netlist against the RTL")]
+        steps = ["rtl_layout"]
 
     # Run every proof of the unit, and pass it only if all pass
     passed = True
-    for name, candidate, title in proofs:
+    for name in steps:
+        candidate, title = proofs[name]
         folder = os.path.join(work, name)
+        shutil.rmtree(folder, ignore_errors=True)
         inputs = os.path.join(folder, "in")
         os.makedirs(inputs)
         shutil.copy(candidate, os.path.join(inputs, "net.v"))
@@ -185,6 +192,8 @@ def main():
     parser.add_argument("--rss-gb", type=int, default=14, help="memory of one proof in GB, 0 for no cap")
     parser.add_argument("--chain", action="store_true",
                         help="prove the synthesized netlist against the RTL and the routed one against it")
+    parser.add_argument("--step", action="append", choices=["rtl_layout", "synth_layout", "rtl_synth"],
+                        help="run only this proof; may be given more than once")
     parser.add_argument("units", nargs="+")
     args = parser.parse_args()
 
@@ -204,6 +213,9 @@ def main():
     if failed:
         print(f"eqcheck: not proved: {', '.join(failed)}")
         return 1
+    if args.step and "rtl_layout" not in args.step and not {"synth_layout", "rtl_synth"} <= set(args.step):
+        print(f"eqcheck: {', '.join(args.step)} passed; alone this does not prove a routed netlist equal to the RTL")
+        return 0
     print(f"eqcheck: all {len(args.units)} routed netlists proved equal to the RTL")
     return 0
 
