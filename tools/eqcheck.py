@@ -179,6 +179,10 @@ def job_lines(top, golden, candidate, libs, clocks, args):
     ]
     if args.rss_gb:
         lines.append(f"budget_rss_gb: {args.rss_gb}")
+    # Compare from the end of a reset, where synthesis recoded a state machine
+    if args.reset:
+        lines.append("reset: {" + ", ".join(f"{name}: {value}" for name, value in args.reset) + "}")
+        lines.append(f"reset_cycles: {args.reset_cycles}")
     return lines
 
 
@@ -194,6 +198,9 @@ def main():
                         help="prove the synthesized netlist against the RTL and the routed one against it")
     parser.add_argument("--step", action="append", choices=["rtl_layout", "synth_layout", "rtl_synth"],
                         help="run only this proof; may be given more than once")
+    parser.add_argument("--reset", action="append", default=[], type=lambda text: tuple(text.split("=")),
+                        help="NAME=0|1, a reset held at the start of each proof")
+    parser.add_argument("--reset-cycles", type=int, default=2, help="cycles for which --reset is held")
     parser.add_argument("units", nargs="+")
     args = parser.parse_args()
 
