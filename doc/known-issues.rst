@@ -19,7 +19,7 @@ Features not built
        Verilator (``doc/verification.rst``, "Coverage"). Its figures are in
        the README ("Measured results"), and the reason that its target fails
        is given under "Coverage below target" below. It is not part of
-       ``bash .ci/run``, because the two-slot replay of CI has about three
+       ``bash .ci/run``, because the two-slot replay of CI has about seven
        minutes left of its 75-minute budget. The last run took 2.8 hours of
        wall time with two jobs on the shared machine
        (``doc/verification.rst``, "Coverage").
@@ -136,8 +136,7 @@ Layout
 ------
 
 ``make pnr`` lays out each unit apart on two cores (``NUM_CORES=2``). All
-twelve units pass at both corners with every net routed and no router DRC violation,
-and ``make equiv`` proves each of their routed netlists equal to the RTL
+twelve units pass at both corners with every net routed and no router DRC violation
 (README, "Layout of the units"). ``alarm``, ``lo``, ``ptrgen`` and ``xc`` need
 more than the 40 minutes of ``PNR_MINUTES`` on a loaded machine, so they were
 run with 60 to 120 minutes. ``txoh`` passed at its second attempt. At the first
@@ -145,7 +144,9 @@ its setup slack after global routing was −231 ps, and 29 ends missed after
 clock tree synthesis, on the path from the port ``in.tt`` through the request
 decode to the port ``lo.pre_j1``. The decode now starts from a registered
 transmit position, and the worst path left is from ``cfg.ctype`` through the
-same decode to ``lo.pre_j1``, with +101.0 ps at WC.
+same decode to ``lo.pre_j1``, with +162.8 ps at WC in the layout of the
+present RTL (+101.0 ps before its pointer words lost their constant NDF
+bits).
 
 The earlier misses no longer apply. The register-file macros of ``es`` and
 ``lo`` were packed 0.27 µm apart by the macro placer, and the router could not
@@ -202,15 +203,22 @@ Failing netlist checks
    * - Check
      - Case
    * - ``make equiv UNITS=txoh``
-     - The proof of the routed ``txoh`` netlist (commit da93d34, 395,211
-       cells and 50 macros) ended without an answer when its wall budget of
-       1,800 s ran out, with 183,265 compare points undecided, 2,384 CPU s
-       and 15.4 GB at its peak. The reference holds 93,684 stores and the
-       netlist 90,448, so synthesis removed or merged about 3,200 registers
-       that the proof must match by other means. A longer budget
-       (``tools/README.rst``, equivalence section) was not tried for want of
-       time. An
-       undecided proof fails the check.
+     - No proof of the routed ``txoh`` netlist against the RTL has given an
+       answer. The first, on the layout of da93d34, ran out of its 1,800 s
+       budget with 183,265 compare points undecided and 15.4 GB at its peak.
+       Synthesis had removed 3,072 registers there, the four NDF bits of each
+       repaired pointer word, which only ever load a constant, and the proof
+       could not use its synthesis stages past them. The RTL no longer stores
+       those bits (ed02d2e), and its layout passes. On that layout the proof
+       against the RTL ended after 59 minutes with no relation found between
+       the registers, and a second proof that holds ``rst_n`` for the first
+       two cycles ran out of its 2,700 s budget after 45 minutes, at 10.6 GB,
+       with its stages left out because they passed their share of time. The
+       routed netlist is proved equal to its synthesized netlist, register by
+       register, in 3.4 minutes (``EQUIV_ARGS="--step synth_layout"``), so the
+       open half is the synthesized netlist against the RTL. A budget of
+       several hours, on a machine with nothing else running, was not tried.
+       An undecided proof fails the check.
 
 Every other routed unit netlist is proved equal to its RTL, and every unit
 netlist of synthesis passes ``make netlist-reset``. The check of ``lo`` and
@@ -480,12 +488,10 @@ Weaknesses
        the same edge, and which of them runs first is the tool's choice. All
        lo tests pass in both tools, but that order was not made fixed.
    * - CI time on two cores
-     - The pool's two-slot replay of the last CI log is 3,962 s
-       (66 minutes), so the 75-minute budget holds with about nine minutes to
+     - The pool's two-slot replay of the last CI log is 4,090 s
+       (68 minutes), so the 75-minute budget holds with about seven minutes to
        spare, after five top-level runs moved to ``make regress``
-       (``doc/verification.rst``, "Test levels"). The replay of the last
-       ``make regress`` log with the present lists, whose CPU times were taken
-       on a machine loaded with layout and coverage runs, gives 73 minutes. The one run on two cores
+       (``doc/verification.rst``, "Test levels"). The one run on two cores
        (``taskset -c 0,1``), before the proofs and the per-slot table runs
        joined CI, took 74 minutes of wall time with other work on the same
        cores, against a replay of 60 minutes. The two 256-frame target runs

@@ -73,6 +73,29 @@ more per sweep. VT defects reach the VT registers and interrupt of the alarm
 unit and the VT counters of the PM unit, and the transmit side sends the REI-V,
 RDI-V and ERDI-V of each VT.
 
+## Release 1.0
+
+Release 1.0 is the block as this README describes it. Its RTL is that of
+commit effbcbf, and the tag `v1.0` marks the commit that carries this section.
+It holds the RTL of the default, `nolo` and `noxc` builds, the unit
+testbenches, the top-level harness and reference model, the proof sets, the
+synthesis and layout settings of the twelve units, and the tool commands in
+`tools/`. The checks of the release are below, with their figures under
+"Layout of the units" and "Measured results":
+
+| Check | Result | Measured by |
+| --- | --- | --- |
+| Regression | 381 of 381 jobs passed on effbcbf | `make regress` |
+| CI | 228 of 228 passed on a clean clone with an empty home folder, with a two-slot replay of 68 minutes | `bash .ci/run` |
+| Layout | All twelve units routed with no DRC violation and no negative slack at WC and BC | `make pnr` |
+| Equivalence | The routed netlists of eleven units are proved equal to their RTL. The proof of `txoh` gives no answer, and that check fails | `make equiv` |
+| Netlist reset | Every unit netlist leaves reset with its control outputs known | `make netlist-reset` |
+| Coverage | 98.6% of lines and 98.1% of branches, every unit at 90% or more, 81 of 89 cover points, on an earlier tree with the RTL of 9599fb0 | `make coverage` |
+
+`doc/known-issues.rst` lists what fails or is missing in this release, among
+them the failing random run seed 212, the cover points that the last coverage
+run missed, and the coverage run that has not been repeated on the present RTL.
+
 ## Using it
 
 You need Verilator 5, slang, Python 3, g++ or clang++ and make, and the simulator and
@@ -143,14 +166,15 @@ its RTL. The commands of the router and the checker, and how the table is
 read from the flow's reports, are described in `tools/README.rst`.
 
 The units were laid out from commit 9599fb0, `xc` again from b0c85d5 with its
-pin sides from `syn/pnr/pin_sides.tcl`, and `txoh` from da93d34, after its
-request decode was moved behind a register. The present tree keeps the RTL and
-settings of these runs. Every unit passes: every net is routed, the router reports no DRC
+pin sides from `syn/pnr/pin_sides.tcl`, and `txoh` from ed02d2e, after its
+request decode was moved behind a register and its repaired pointer words lost
+their four constant NDF bits. The present tree keeps the RTL and settings of
+these runs. Every unit passes: every net is routed, the router reports no DRC
 violation, and no setup or hold slack is negative at either corner. Cells
 leave out taps, fillers and decaps, and the minutes are the wall time of the
-layout on two cores of a machine loaded with other runs. The equivalence
+layout on two cores (three for `txoh`) of a machine loaded with other runs. The equivalence
 minutes include the synthesis that `make equiv` runs first. The proof of
-`txoh` gave no answer within its 30-minute budget, so that check fails
+`txoh` gave no answer within 45 minutes, so that check fails
 (`doc/known-issues.rst`, "Failing netlist checks").
 
 | Unit | Cells | Macros | Area (µm²) | Utilization | Setup WC, BC (ps) | Hold WC, BC (ps) | Layout (min) | Equivalence (min) |
@@ -165,7 +189,7 @@ minutes include the synthesis that `make equiv` runs first. The proof of
 | `es` | 114,489 | 192 | 59,325 | 32% | +922.2, +1,668.3 | +11.5, +10.3 | 9.8 | 2.1 |
 | `ptrgen` | 266,927 | 0 | 36,895 | 49% | +765.2, +1,610.7 | +29.6, +23.7 | 23.6 | 9.7 |
 | `xc` | 303,268 | 192 | 109,944 | 42% | +951.5, +1,639.5 | +24.4, +18.9 | 36.9 | 4.2 |
-| `txoh` | 395,211 | 50 | 70,994 | 50% | +101.0, +822.6 | +35.2, +19.3 | 31.5 | no answer in 30 |
+| `txoh` | 396,837 | 50 | 70,790 | 50% | +162.8, +870.7 | +32.1, +22.5 | 34.2 | no answer in 45 |
 | `lo` | 214,454 | 840 | 218,334 | 32% | +287.3, +888.8 | +42.0, +19.5 | 30.9 | 12.6 |
 
 
@@ -178,7 +202,7 @@ are pessimistic and speeds are given per CPU second.
 | --- | --- | --- |
 | Lint | Verilator `-Wall`, slang and the Verible format check clean on the default, `nolo` and `noxc` builds | `make lint` |
 | Synthesis lint | no latch, loop, undriven or multiply driven net in any build | `make elab` |
-| Unit testbenches | 10 testbenches, 290 tests: 178 in `make test` and 112 more in `make regress`. All 168 of the list then passed in the last CI run, and all 277 in the last `make regress` on commit 9599fb0, before the csr, rxfrm, bermon and lo tests were extended to reach missed cover points. The 13 tests of per-slot table hazards added since pass in the simulator and the macro build (`doc/verification.rst`, "Per-slot table hazards") | `make test` in `bash .ci/run`, `make regress`, `make test-units`, `make test-units-macros` |
+| Unit testbenches | 10 testbenches, 292 tests: 179 in `make test` and 113 more in `make regress`. All 179 passed in the last CI run, and all 292 in the last `make regress` on effbcbf. They include the 13 tests of per-slot table hazards (`doc/verification.rst`, "Per-slot table hazards"), which also pass in the macro build, and the esgen test `ais_192c` | `make test` in `bash .ci/run`, `make regress`, `make test-units-macros` |
 | Target 1: BER 1e-3, 96 frames, 768 slots | 0 OOF, 0 LOP and 0 false pointer events on 4 × STS-192 over 96 frames (mixed standards, seed 11), which measures the target, with every one of 6,456 counter reads equal to the model (B1, B2, REI-L, B3, REI-P, PJE) and no mismatch among 57.8 million drop and 56.9 million transmit bytes. The 24-frame run of 1 × STS-768 (SDH, seed 12) checks that line mode under the same errors: 0 OOF, 0 LOP, 0 false pointer events and 6,168 counter reads equal | `make test` |
 | Target 2: AIS-P and RDI within the table's bounds | `alt_ais_ptr`, `ndf_after_justification`, `ci_corrupt_192c`, `reset_rx` and `reset_tx` pass against the model in CI, and `lof_under_aisl` (one run with the events on a SONET and an SDH port) in `make regress`. `lof_alone` (LOF without AIS-L on a SONET and an SDH port, in `make regress`) passes when run alone. `directed_ptr`, `rx_dec_h3` and `ais_timing_sweep`, now in `make regress`, passed when run with the `aoh_hoptr` RAM move, and these figures of `ais_timing_sweep` come from its run before the move: 548 LOP-P declarations, 537 of them within 400 cycles of the transmit H1 of the output head that carries them, reach every offset from 0 to 399 cycles before it, every one with all-ones H1H2 at the first or second H1 (at the first from 139 cycles before it) and the first all-ones byte at most 1.33 µs after declaration | `make test`, `make regress` |
 | Target 3: ±100 ppm, 256 frames | +100,−100 ppm (seed 13): no slip, 28,224 transmit decrements, every one of 768 heads within one justification of the model's ideal store (27,456 sent against 27,648), and the run passes. −100,+100 ppm (seed 14): no slip, 29,952 transmit increments, and the 768 tracked heads sent exactly the 29,184 justifications of the ideal store | `make test` |
@@ -187,18 +211,18 @@ are pessimistic and speeds are given per CPU second.
 | SNCP, bank copy and add groups | `sncp_sf` (AIS-P and LOP-P, both inputs failed, a switch on a swap boundary) `sncp_sd_hold` (EXC and DEG with hold-off, wait-to-restore and revertive return) and `sncp_group` (STS-3c and STS-12c groups, in `make regress`) pass against the model. In these runs the bank copy, the writes refused during a copy or a pending swap, the map reads and the STS-3c add group set by its head alone agreed with the model. `sncp_snapshot` (in `make regress`) places AIS-P declarations on both sides of one selector snapshot on every port, and the 96 switches that missed it came at most 1.0066 frames after the input's H2, inside the bound of 1.007 frames | `make test`, `make regress` |
 | Per-slot tables at the top level | The M1 to M4 runs of the design review pass against the model: B3 and REI-P of STS-48c and STS-3c groups at 1e-3 (seeds 71 and 72) and every B3 count 0 without errors (seed 73), a map restart with configuration and counts read before and after (`map_restart`), a change of group types on a running SONET and SDH port with the map rewritten for the same frame boundary (`map_regroup`, seed 91) or two frames from the line in either order (`map_regroup_lag`, seed 92), and on 1 × STS-768 (`map_regroup_768`, seed 93), all three passed in `make test-top` with their lines of `dv/tests/regress.list` (174, 219 and 191 CPU s), every register's reset value after each reset (`reset_values`, 49,194 values), path records across a PM edge (`pm_straddle`), SNCP on EXC and DEG with `PATH_STATE` and `TCA_SUMMARY` (`sncp_sd_tca`), and PJE reads that meet their update (`pje_read_update`). Seed 73 runs in CI, the others in `make regress` | `make test`, `make regress` |
 | Random runs with cross-connect swaps | Random runs draw two to four bank swaps to other sources with multicast and protect mode, and the model follows the map. Seed 41 passes in CI, seed 42 in `make regress`, and 43 to 47 and 101 to 105 passed when run by hand. Seeds 102 to 104 first failed on a fault of the harness's payload trackers (zero bytes of unequipped groups, and a silent jump before a slot settled), which the scenarios `uneq_192c` and `jump_unsettled` of `make regress` now hold | `make test`, `make regress` |
-| Line and branch coverage | 98.6% of the lines and 98.1% of the branches of the RTL, and every unit at 90% or more. Per unit, lines and branches: `alarm` 98.5% and 97.0%, `bermon` 95.9% and 95.9%, `common` 99.2% and 100%, `csr` 97.4% and 99.0%, `es` 98.5% and 93.1%, `hopoh` 99.3% and 100%, `hoptr` 98.7% and 98.5%, `lo` 99.5% and 98.6%, `ptrgen` 100% and 97.8%, `rxfrm` 100% and 98.2%, `rxline` 97.2% and 98.6%, `txoh` 97.7% and 99.5%, `xc` 100% and 95.7%. All 26 lo tests of the list pass in Verilator and in the simulator. Of the 89 cover points of the test plan, 81 were hit and 8 missed (`doc/known-issues.rst`, "Cover points"). The target fails, because hoptr `defect_edges` seed 1 fails in the Verilator build only. Run in parts (`COV_PARTS`) with two jobs on commit fcb2ef2, whose RTL is that of 9599fb0: 3,750 CPU s of builds and 10,530 CPU s of runs in 2.8 hours of wall time, not in CI. The lo `tx_add` and bermon `excdeg` changes made after their parts ran were run in the simulator only | `make coverage` |
-| Layout of the units | All twelve units pass at both corners with every net routed and no router DRC violation. The worst setup slack is +101.0 ps at WC (`txoh`) and the worst hold slack +10.1 ps at BC (`hopoh`). Each unit took 2 to 37 minutes on two cores (table under "Layout of the units") | `make pnr` |
-| Equivalence of the routed unit netlists | The routed netlists of eleven units are proved equal to their RTL, with every RAM macro compared at its pins, in 0.5 to 12.6 minutes each with the synthesis it runs first. The proof of `txoh` gave no answer within 30 minutes, with 183,265 compare points undecided, and fails | `make equiv` |
+| Line and branch coverage | 98.6% of the lines and 98.1% of the branches of the RTL, and every unit at 90% or more. Per unit, lines and branches: `alarm` 98.5% and 97.0%, `bermon` 95.9% and 95.9%, `common` 99.2% and 100%, `csr` 97.4% and 99.0%, `es` 98.5% and 93.1%, `hopoh` 99.3% and 100%, `hoptr` 98.7% and 98.5%, `lo` 99.5% and 98.6%, `ptrgen` 100% and 97.8%, `rxfrm` 100% and 98.2%, `rxline` 97.2% and 98.6%, `txoh` 97.7% and 99.5%, `xc` 100% and 95.7%. All 26 lo tests of the list pass in Verilator and in the simulator. Of the 89 cover points of the test plan, 81 were hit and 8 missed (`doc/known-issues.rst`, "Cover points"). The target was not met in that run, because hoptr `defect_edges` seed 1 failed in the Verilator build only. Its stimulus was at fault and is mended, and `make coverage COV_PARTS=hoptr` then passed every hoptr run and hit all 9 hoptr cover points, but the whole run has not been repeated, so the target stays open (`doc/known-issues.rst`, "Coverage below target"). Run in parts (`COV_PARTS`) with two jobs on commit fcb2ef2, whose RTL is that of 9599fb0: 3,750 CPU s of builds and 10,530 CPU s of runs in 2.8 hours of wall time, not in CI. The lo `tx_add` and bermon `excdeg` changes made after their parts ran were run in the simulator only | `make coverage` |
+| Layout of the units | All twelve units pass at both corners with every net routed and no router DRC violation. The worst setup slack is +162.8 ps at WC (`txoh`) and the worst hold slack +10.1 ps at BC (`hopoh`). Each unit took 2 to 37 minutes on two cores, `txoh` 34 minutes on three (table under "Layout of the units") | `make pnr` |
+| Equivalence of the routed unit netlists | The routed netlists of eleven units are proved equal to their RTL, with every RAM macro compared at its pins, in 0.5 to 12.6 minutes each with the synthesis it runs first. The routed `txoh` netlist of ed02d2e is proved equal to its synthesized netlist register by register in 3.4 minutes (`--step synth_layout`), but its proof against the RTL gave no answer in 59 minutes, nor in 45 minutes from a reset, and fails | `make equiv` |
 | Synthesis of the whole block | Synthesized as one design: 1,653,600 cells, 410,319 flops, 1,739 macros (1,499 `fakeregfile_64x64` and 240 `fakeram7_256x32`, 8.11 Mbit), 649,244 µm², in 22.0 minutes on two threads. The layout estimate meets the clock with 6 ps to spare (one figure for the design), and the slack before repair is −5,331 ps on `rx_clk` (`aoh_lo`) and −10,723 ps on `tx_clk` (`aoh_es`). The sum of the units is 1,662,934 cells, 410,980 flops, 1,739 macros and 650,843 µm², and every unit meets the clock by the layout estimate, with 4 ps (`txoh`) to 848 ps (`csr`) to spare. The synthesis before the per-slot RAM move gave 2,550,489 cells and 701,702 flops as the sum of the units | `make synth-block` |
 | Synthesis of `aoh_lo` | 80,436 cells, 10,387 flops, 840 `fakeregfile_64x64` macros (3.44 Mbit), 201,363 µm². Worst setup slack by the layout estimate +50 ps. Before repair −7,286 ps on `rx_clk` and −3,781 ps on `tx_clk` | `make synth` |
 | Per-slot state in RAM | `aoh_hoptr` 354,188 → 64,862 cells, 100,353 → 14,826 flops, 0 → 32 macros, 50,930 → 15,755 µm², +19 → +36 ps by the layout estimate. `aoh_hopoh` 449,257 → 115,002 cells, 135,203 → 27,278 flops, 102 → 150 macros, 93,565 → 54,038 µm², +39 → +22 ps. `aoh_bermon` 434,612 → 141,858 cells, 121,275 → 23,973 flops, 76 → 108 macros, 81,149 → 43,392 µm², +16 → +20 ps. Each run synthesized the one unit before and after its move; the unit tests of the three units pass in the default and the macro build. Since every deep table is tiled from the 64-word register file, the three units hold 32, 252 and 148 macros | `make synth UNITS=UNIT`, `make test-units-macros` |
 | Formal proofs | `afifo` (lost, duplicated or reordered words, overrun, leaving bound) in full and under resets of either side through the reset crossing (no word of an earlier reset read) to 40 steps on two clocks and 60 cycles on one clock, `ptr_fsm` (LOP from alternating AIS and normal pointers, NDF after a justification) in full, `rst_xing` (other half at rest since the last reset before either half is released, no request taking an earlier acknowledge, release within 16 and 18 cycles of a lone reset and 27 and 28 of a repeated one) in full on one clock, the release and request checks to 40 steps on two clocks and the 2- and 3-edge bounds in full on two clocks, with up to three edges of one clock between edges of the other, `csr` (one response per access within 37 cycles, SLVERR in receive reset, no late answer taken) to 80 cycles on one clock, every cover reached: 20 passed, 0 failed in 238.0 CPU s with the `es` and `xc` sets | `make formal` |
 | Mutants | 30 rows in `dv/mutants/mutants.tsv`. The per-slot RAM move removed the lines of rows 6, 8, 10, 12 and 26, and rows 32 to 36 were drawn in their place with the table's draw. Each row is killed by the unit test its row names, or is row 22, proved equivalent by its eqy proof, or row 3, waived with its reason. Row 36 survived every hoptr test and is killed by the new test `hoptr/h1_in_sweep/1` | `make mutants`, `make test` in `bash .ci/run` |
-| Unit test, proof and mutant CPU time | 1,256 CPU s for the 168 unit tests of `make test` (248 s of them for the 18 `esgen` tests, 210 s for the 20 `hoptr` tests and 160 s for the 9 `lo` tests), 537 CPU s for `make formal` and 316 CPU s for the 30 mutants in the last CI run. Each mutant runs the one test its row names and elaborates the design in slang before it | `bash .ci/run` |
-| Harness speed | The 256-frame runs of the last CI ran at 8,265 and 8,250 receive cycles per CPU second and the 96-frame run at 7,496, with eight jobs beside each other on an otherwise idle machine | `bash .ci/run` |
-| Regression | On commit `9599fb0` with two jobs: 361 of 363 jobs passed, `lof_alone` failed as a known failure and mutant row 29 failed because its RTL line had moved, in 10,307 s of wall time and 22,342 CPU seconds, of which 14,028 s were top-level runs. Both are mended since: `lof_alone` passes against the corrected model, and row 29 follows its line and is killed by its test. The two-slot replay of this log with the arguments of `bash .ci/run` gave 5,097 s (85 minutes), over the 75-minute limit, and 4,374 s (73 minutes) after five top-level runs moved to `make regress` | `make regress JOBS=2` |
-| CI | 217 passed, 0 failed, no known failures, in 1,359 s of wall time and 7,922 s of CPU time in one pool of 8 jobs on a clean clone with an empty home folder: top-level runs 5,020 s, unit tests 1,256 s, builds 707 s, proofs 537 s, mutants 316 s, lint and synthesis lint 87 s. The pool's replay on two slots gave 3,962 s (66 minutes), against the 75-minute limit. Before the proofs and the per-slot table runs joined CI, `bash .ci/run` was run on two cores (`taskset -c 0,1`) in a clean clone of the split suite: 200 passed in 4,442 s (74 minutes) of wall time and 7,229 s of CPU time, with other work on the same cores, and its replay gave 3,616 s (60 minutes) | `bash .ci/run` |
+| Unit test, proof and mutant CPU time | 1,686 CPU s for the 179 unit tests of `make test` (338 s of them for the 19 `esgen` tests, 326 s for the 26 `hoptr` tests and 240 s for the 9 `lo` tests), 474 CPU s for `make formal` and 354 CPU s for the 30 mutants in the last CI run. Each mutant runs the one test its row names and elaborates the design in slang before it | `bash .ci/run` |
+| Harness speed | The 256-frame runs of the last CI ran at 7,833 and 7,916 receive cycles per CPU second and the 96-frame run at 8,059, with eight jobs beside each other and an equivalence proof of three threads on the same machine | `bash .ci/run` |
+| Regression | On commit `effbcbf`, the RTL of this release, with five jobs: 381 of 381 jobs passed (every unit test of both lists, every top-level run of `top.list` and `regress.list` in the default, `nolo`, `noxc` and macro builds, `make formal`, lint, synthesis lint and the 30 mutants), in 3,779 s of wall time and 19,423 CPU seconds. Random seed 212, which fails, was added to `regress.list` as a known failure after that run (`doc/known-issues.rst`, "Failing top-level runs"). An earlier run on `cd746bd` with four jobs passed 365 of 365 | `make regress JOBS=5` |
+| CI | 228 passed, 0 failed, no known failures, in 1,479 s of wall time and 8,175 s of CPU time in one pool of 8 jobs on a clean clone of the release with an empty home folder: top-level runs 5,053 s, unit tests 1,686 s, builds 542 s, proofs 474 s, mutants 354 s, lint and synthesis lint 65 s. The pool's replay on two slots gave 4,090 s (68 minutes), against the 75-minute limit. Before the proofs and the per-slot table runs joined CI, `bash .ci/run` was run on two cores (`taskset -c 0,1`) in a clean clone of the split suite: 200 passed in 4,442 s (74 minutes) of wall time and 7,229 s of CPU time, with other work on the same cores, and its replay gave 3,616 s (60 minutes) | `bash .ci/run` |
 
 ## Repository layout
 
