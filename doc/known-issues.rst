@@ -633,6 +633,28 @@ Weaknesses
        the esgen test ``ppm`` (seed 1, 128 frames) took 21.2 to 22.5 CPU s
        with it and 17.0 to 18.1 without it, in runs side by side, and the
        esgen list took 369 CPU s against 267 before, on a loaded machine.
+   * - Harness rebuild after a model header change
+     - Changing a header under ``dv/model`` does not rebuild every harness
+       object that includes it. A stale object once made the harness crash
+       in ``Model::add_count``. Remove ``build/<build>/obj`` after such a
+       change.
+   * - First error of a Verilator unit build
+     - The unit testbenches built in Verilator stop at the first ``$error``,
+       so a coverage run reports only the first mismatch of a test.
+   * - Random numbers of the unit testbenches
+     - The unit testbenches draw from ``$urandom``, whose stream differs
+       between the simulator and Verilator, so one seed gives other stimulus
+       in each. A fixed expectation built on drawn stimulus can pass in one
+       and fail in the other, as ``defect_edges`` did. The other hoptr tests
+       were not reviewed for this.
+   * - Reach of the regroup runs
+     - No run regroups an STS-192c or STS-768c group, the three runs give
+       every port the same ``--rx-phase``, a regrouped port must not be under
+       SNCP or judged across a PM edge, and no planted fault was used to show
+       that the runs catch one.
+   * - Instance names in the reset crossing proofs
+     - The covers of the ``rst_xing`` proof set name the instances
+       ``u_half_a`` and ``u_half_b``, so a rename of either breaks them.
 
 Per-slot state in flops
 -----------------------
