@@ -11,24 +11,24 @@ namespace aoh {
 PayloadTracker::PayloadTracker(const RunConfig& config, bool deferred) : slots_(kSlots), deferred_(deferred) {
   std::map<int, int> members;
   for (int port = 0; port < config.ports(); ++port) {
-    for (int p = 0; p < config.sts_per_port(); ++p) {
-      const int slot = position_slot(port, p, config.mode);
-      Slot& state = slots_[slot];
-      state.head = head_slot(slot, config);
-      state.size = group_size(config.map[slot_entry(slot)]);
-      state.rank = members[state.head]++;
-    }
+    for (int p = 0; p < config.sts_per_port(); ++p) place(config, position_slot(port, p, config.mode), members);
   }
+}
+
+// Give a slot its group from the map, ranked among the members placed so far
+PayloadTracker::Slot& PayloadTracker::place(const RunConfig& config, int slot, std::map<int, int>& members) {
+  Slot& state = slots_[slot];
+  state.head = head_slot(slot, config);
+  state.size = group_size(config.map[slot_entry(slot)]);
+  state.rank = members[state.head]++;
+  return state;
 }
 
 void PayloadTracker::regroup(const RunConfig& config, int port, uint64_t frame, int frames) {
   std::map<int, int> members;
   for (int p = 0; p < config.sts_per_port(); ++p) {
     const int slot = position_slot(port, p, config.mode);
-    Slot& state = slots_[slot];
-    state.head = head_slot(slot, config);
-    state.size = group_size(config.map[slot_entry(slot)]);
-    state.rank = members[state.head]++;
+    Slot& state = place(config, slot, members);
     state.follow = false;
     state.wait_offset = false;
     state.cut_spe = -1;

@@ -4,6 +4,7 @@
 #include <array>
 #include <cstdint>
 #include <functional>
+#include <map>
 #include <string>
 #include <vector>
 
@@ -88,6 +89,7 @@ class PayloadTracker {
   };
 
   void error(const char* what, int slot, uint64_t frame);
+  Slot& place(const RunConfig& config, int slot, std::map<int, int>& members);
   void byte_error(Slot& state, int slot, uint64_t frame);
   void length_error(Slot& state, int slot, uint64_t frame, const char* what);
   void sequence_break(Slot& state, int slot, uint64_t frame);
