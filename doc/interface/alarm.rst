@@ -277,8 +277,9 @@ Transmit side
        ``16 × rei_p_round + l`` clipped to 8. Zero otherwise.
    * - ``rei_l_count[p]``
      - In the cycle after ``rei_l_take[p]``, the REI-L sum of port ``p``
-       clipped to 255 in 4 × STS-192 mode or 6,144 in 1 × STS-768 mode. Zero
-       otherwise.
+       clipped to 1,536 in 4 × STS-192 mode or 6,144 in 1 × STS-768 mode.
+       Zero otherwise. A port without M0 sends it as ``min(c, 255)`` in M1
+       (txoh section, "REI-L").
    * - ``sel_sf[l][r]``, ``sel_sd[l][r]``
      - SF and SD of slot ``16r + l`` in the selector snapshot (below).
 

@@ -19,7 +19,7 @@ package aoh_alarm_pkg;
   localparam int REI_P_MAX = 8;
   localparam int REI_L_ACC_W = 16;
   localparam int REI_L_SUM_W = 13;
-  localparam int REI_L_MAX_192 = 255;
+  localparam int REI_L_MAX_192 = 1536;
   localparam int REI_L_MAX_768 = 6144;
 
   // Own defects of a slot, bit 0 first as in SLOT_STATE

@@ -128,6 +128,9 @@ module tb_alarm;
   int rei_l_pending[PORTS];
   bit rei_checking;
   bit rei_counting;
+  bit rei_l_every;
+  int rei_l_takes;
+  int rei_l_wide;
   int rei_p_taken[SLOTS];
   int rei_l_taken[PORTS];
   bit drop_checking;
@@ -904,6 +907,52 @@ module tb_alarm;
     if (rei_p_nonzero == 0) fail("rei: no count was taken");
   endtask
 
+  // REI-L clip values, one count a port in each window and every port taken once a window
+  task automatic test_rei_l_clip();
+    int values[$];
+    if (mode768) begin
+      values = '{336, 1144, 1537, 6143, 6144, 6145, 8191, 9000, 0};
+    end else begin
+      values = '{336, 1144, 255, 256, 1535, 1536, 1537, 3000, 9000, 0};
+    end
+    $display("rei_l_clip: %0d counts a port, clip at %0d", values.size(), mode768 ? 6144 : 1536);
+    set_config(1'b0);
+    clear_defects();
+    settle();
+    rei_l_every  = 1'b1;
+    rei_l_takes  = 0;
+    rei_l_wide   = 0;
+    rei_checking = 1'b1;
+
+    // Send one count a port in each window, rotated so every port sees every value
+    for (int w = 0; w < values.size(); w++) begin
+      while ((tx_cycle % TAKE_WINDOW) != 200) @(posedge tx_clk);
+      for (int p = 0; p < PORTS; p++) begin
+        int count;
+        count = values[(w+p)%values.size()];
+        @(posedge rx_clk);
+        line_st.count[p] <= '{valid: 1'b1, b2_errors: 16'(count), rei_l: 16'd0};
+        rei_l_pending[p] += count;
+        @(posedge rx_clk);
+        line_st.count[p].valid <= 1'b0;
+      end
+      $display("rei_l_clip: window %0d sent", w + 1);
+      if ((tx_cycle % TAKE_WINDOW) > 300) fail("rei_l_clip: counts sent outside their window");
+    end
+
+    // Let the last window's takes land, then expect every count taken
+    repeat (2 * TAKE_WINDOW) @(posedge tx_clk);
+    rei_checking = 1'b0;
+    rei_l_every  = 1'b0;
+    for (int p = 0; p < PORTS; p++) begin
+      if (rei_l_pending[p] != 0) begin
+        fail($sformatf("rei_l_clip: port %0d has %0d not taken", p, rei_l_pending[p]));
+      end
+    end
+    $display("rei_l_clip: %0d takes checked, %0d of them above 255", rei_l_takes, rei_l_wide);
+    if (rei_l_takes < PORTS * values.size()) fail("rei_l_clip: takes missing");
+  endtask
+
   // Takes of REI-P once per window for each slot, at random
   logic [LANES-1:0] take_p_last;
   round_t take_round_last;
@@ -919,7 +968,7 @@ module tb_alarm;
       ca.rei_p_take <= 16'($urandom);
     end
     if (rei_checking && window_cycle >= 420 && window_cycle < 420 + PORTS) begin
-      ca.rei_l_take[window_cycle-420] <= $urandom_range(1, 0);
+      ca.rei_l_take[window_cycle-420] <= rei_l_every || $urandom_range(1, 0);
     end
     if (rei_counting && window_cycle < ROUNDS) begin
       ca.rei_p_take <= '1;
@@ -931,7 +980,7 @@ module tb_alarm;
 
   always @(posedge tx_clk) begin
     logic [12:0] limit;
-    limit = mode768 ? 13'd6144 : 13'd255;
+    limit = mode768 ? 13'd6144 : 13'd1536;
     for (int l = 0; l < LANES; l++) begin
       if (take_p_last[l] && rei_counting) begin
         rei_p_taken[16*int'(take_round_last)+l] += int'(ca.rei_p_count[l]);
@@ -955,6 +1004,8 @@ module tb_alarm;
       end else if (take_l_last[p]) begin
         int expected;
         expected = (rei_l_pending[p] > int'(limit)) ? int'(limit) : rei_l_pending[p];
+        rei_l_takes++;
+        if (expected > 255) rei_l_wide++;
         if (int'(ca.rei_l_count[p]) != expected) begin
           fail($sformatf("rei: port %0d took %0d, expected %0d", p, ca.rei_l_count[p], expected));
         end
@@ -1750,6 +1801,7 @@ module tb_alarm;
     rx_cycle = 0;
     hold = '0;
     rei_checking = 1'b0;
+    rei_l_every = 1'b0;
     rei_counting = 1'b0;
     drop_checking = 1'b0;
     last_checking = 1'b0;
@@ -1846,6 +1898,7 @@ module tb_alarm;
       "ones": test_ones();
       "drop": test_drop();
       "rei": test_rei(12);
+      "rei_l_clip": test_rei_l_clip();
       "events": test_events();
       "snapshot": test_snapshot();
       "member_lopc": test_member_lopc(6);
