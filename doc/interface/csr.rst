@@ -249,4 +249,5 @@ the transmit copy.
        are stored as 0. Configuration write.
 
 The seconds count takes ``pm_strobe`` through a two-flop synchronizer and counts
-its rising edges in ``tx_clk``.
+its rising edges in ``tx_clk``. The synchronizer resets to 1, so a strobe that
+is high when the transmit reset ends does not count as an edge.

@@ -402,8 +402,11 @@ module aoh_csr
   end
 
   // Count seconds on the rising edge of the synchronized strobe
+  // The synchronizer and pm_last reset high, so a strobe that is high when the reset ends is
+  // not counted as an edge.
   aoh_sync #(
-      .WIDTH(1)
+      .WIDTH      (1),
+      .RESET_VALUE(1'b1)
   ) u_pm_sync (
       .clk  (tx_clk),
       .rst_n(tx_rst_n),
@@ -413,7 +416,7 @@ module aoh_csr
 
   always_ff @(posedge tx_clk) begin
     if (!tx_rst_n) begin
-      pm_last    <= 1'b0;
+      pm_last    <= 1'b1;
       pm_seconds <= '0;
     end else begin
       pm_last <= pm_sync;

@@ -1005,6 +1005,44 @@ module tb_csr;
     check_read(20'h00018);
   endtask
 
+  // A strobe that is high when a transmit reset ends is not an edge
+  task automatic test_pm_reset();
+    int lengths[3] = '{1, 2, 40};
+    $display("pm_reset: seconds count across transmit resets with the strobe high");
+    foreach (lengths[i]) begin
+      $display("pm_reset: strobe high across a %0d-cycle reset", lengths[i]);
+      test_pm();
+      pm_strobe <= 1'b1;
+      repeat (8) @(posedge tx_clk);
+      reset_tx(lengths[i]);
+      wait_crossing();
+      repeat (20) @(posedge tx_clk);
+      check_read(20'h00018);
+
+      $display("pm_reset: strobe rising inside a %0d-cycle reset", lengths[i]);
+      pm_strobe <= 1'b0;
+      repeat (8) @(posedge tx_clk);
+      tx_rst_n <= 1'b0;
+      repeat (lengths[i]) @(posedge tx_clk);
+      pm_strobe <= 1'b1;
+      @(posedge tx_clk);
+      tx_rst_n <= 1'b1;
+      model_domain_reset(1'b0);
+      wait_crossing();
+      repeat (20) @(posedge tx_clk);
+      check_read(20'h00018);
+
+      $display("pm_reset: first edge after the reset");
+      pm_strobe <= 1'b0;
+      repeat (8) @(posedge tx_clk);
+      pm_strobe <= 1'b1;
+      pm_edges++;
+      repeat (8) @(posedge tx_clk);
+      check_read(20'h00018);
+      pm_strobe <= 1'b0;
+    end
+  endtask
+
   // Watchdog
   int watchdog_limit;
 
@@ -1086,6 +1124,7 @@ module tb_csr;
       "config": test_config();
       "timeout": test_timeout();
       "pm": test_pm();
+      "pm_reset": test_pm_reset();
       default: fail($sformatf("unknown test %s", test));
     endcase
 
