@@ -533,7 +533,8 @@ per-slot tables:
 * the transmit side treats every port as lost (``rx_lost`` of the alarm unit,
   from the cycle before the elastic stores are held). Every through slot sends
   AIS-P, every SNCP source has signal fail, and every port sends RDI-L
-  upstream,
+  upstream from each K2 sample that falls in that time (txoh section, "RDI-L"),
+  so a reset that ends between two samples sends no RDI-L,
 * the drop bus carries no SPE, J1 or V5 marks, and the VCG drop bus carries no
   valid byte,
 * AXI accesses to receive-domain regions answer SLVERR, and an access that is in

@@ -230,7 +230,8 @@ DEG(EB)
 DEG(EB) counts errored blocks per second on both standards. These are the SPEs
 with ``b3_errors`` not 0 for a path and the frames with ``count.b2_errors`` not
 0 for a line. At
-the end of each second a path or port with at least one record in that second
+the end of each second a path with at least one path record, or a port with at
+least one ``count.valid`` pulse, in that second
 rates it bad when the errored blocks reach ``DEGEB_BLOCKS``, and good
 otherwise. A second without records is neither and leaves the state as it
 is. DEG(EB) is declared after ``DEGEB_SECONDS`` consecutive bad seconds and

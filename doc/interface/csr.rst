@@ -123,9 +123,10 @@ so a late answer is dropped. A new request waits until the previous handshake
 has closed.
 
 If the region's unit does not answer within 128 ``rx_clk`` cycles, the receive
-side answers SLVERR itself. A read through the bridge takes 14 to 15 ``tx_clk``
-cycles from the address handshake to the response when the unit answers in the
-cycle after its request, and longer by the unit's own latency.
+side answers SLVERR itself. Counted from the clock edge that takes the address
+to the first edge with ``rvalid`` (or ``bvalid``) high, a read through the
+bridge takes 13 or 14 ``tx_clk`` cycles when the unit answers in the cycle after
+its request, and longer by the unit's own latency.
 
 Both halves of the bridge are reset while either domain is in reset. An access to
 a receive region answers SLVERR while ``STATUS.RX_BUSY`` is 1, and an access that
@@ -158,7 +159,9 @@ marked port's next frame boundary the active value takes the pending one and
 same cycle as the new active value. The boundary is the port's own frame start
 in the receive domain and the common transmit frame start in the transmit
 domain. A write in the same cycle as the boundary is applied at the following
-boundary. While ``CFG_CTRL.HOLD`` is 1 no port applies, so you can write a
+boundary. Because the pointer interpreter lags the framer, a receive restart
+stops the port's drop-bus marks from the second drop word before the frame
+start at which it restarts. While ``CFG_CTRL.HOLD`` is 1 no port applies, so you can write a
 whole map with ``HOLD`` set and have every port take it at its first frame
 boundary after ``HOLD`` is cleared.
 

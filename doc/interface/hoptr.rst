@@ -149,8 +149,8 @@ Annex C and GR-253. The active offset changes as follows:
 * An NDF enable is accepted at once in NORM and AIS. The received offset
   becomes active and the state becomes NORM.
 * A new pointer counts as invalid, but the third new pointer in consecutive
-  frames with the same offset is accepted in every state. The offset becomes
-  active and the state becomes NORM.
+  frames with the same offset is accepted in every state, and it ends the run
+  of invalid pointers. The offset becomes active and the state becomes NORM.
 
 An accepted new offset, whether by NDF enable or by three equal new pointers,
 also starts the spacing of 3 frames. The state changes as follows:
@@ -343,7 +343,8 @@ cycle after ``cfg.restart[p]``. At its turn in the pass each slot gets the
 restart state, and its PJE counters and its H1 byte are kept. Because the pass
 reaches every slot no later than its next H2 byte, the pointer records, the
 marks and the register reads are those of a restart of every slot in the cycle
-of ``cfg.restart[p]``. If the frame position jumps during the pass, the pass
+of ``cfg.restart[p]``. On the drop bus the port's marks therefore stop from the
+second drop word before the frame start at which the port restarts. If the frame position jumps during the pass, the pass
 goes on until 48 rounds in a row have been visited.
 
 Bit error tolerance

@@ -189,7 +189,8 @@ not look at the size bits. Their last received value is shown in
 standards). There is no concatenation of VTs.
 
 An accepted increment makes the VT byte after V3 a stuff byte, and an accepted
-decrement makes V3 a VC byte, both in the V3 frame of the same multiframe. The
+decrement makes V3 a VC byte, both in the V3 frame of the same multiframe.
+After a decrement from offset 26 (VT1.5) or 35 (TU-12), V3 carries V5. The
 active offset, the adjustment and the state (NORM or not) that places V5 take
 effect at the V3 byte, so a VT that reaches NORM at a V2 byte has its first V5
 marked after the V3 byte that follows. Every accepted increment and decrement is
@@ -636,7 +637,7 @@ bytes from that V2 on. The VC bytes between a V1 and the next V2 are placed
 with the pointer in use before that V1, which is 0 after a sweep. ``LABEL``,
 ``RFI`` and ``EXT_LABEL`` are read at every V5 and K4 byte. ``POINTER`` must be
 at most 103 (VT1.5) or 139 (TU-12). From the end of a sweep to its first V1
-byte, a VT is sent as AIS-V. BIP-2 restarts at 0 while a VT is not in add mode,
+byte, a VT is sent as in MODE AIS-V. BIP-2 restarts at 0 while a VT is not in add mode,
 so the first V5 after it enters add mode covers the VC bytes since that V1.
 
 The transmit J2 traces hold 64 bytes per VT. A SONET port sends all 64, and an
@@ -715,7 +716,11 @@ restart. A restart is caused by ``cfg.restart`` of the lane's port, a write to
 ``LO_CFG`` that changes it, a change of the lane or of the standard of its
 port, and a change of ``CFG_ERR``. Accesses to the per-VT tables and the trace
 windows wait for the end of the sweep, and single registers are answered
-during it.
+during it. Because the sweep is longer than the bridge time-out of 128
+``rx_clk`` cycles (csr section, "Register bridge"), such an access is answered
+SLVERR by the bridge, and whether a write is then performed is free. Wait until
+``LO_STATUS.CLEARING`` reads 0 before you access the tables or the trace
+windows.
 
 After a transmit reset the registers of region 15 return to their reset values,
 ``M`` is 0, and a sweep of 1,344 cycles (``TX_STATUS.CLEARING``) clears the
@@ -735,7 +740,7 @@ request, per-VT tables 5 cycles after it, and the trace windows within 12
 cycles, and the trace engine pauses for them. Per-VT tables hold VT ``v`` at
 ``BASE + 4 × v``, and offsets above VT 1,343 read as zero. Writes to read-only
 registers and to reserved offsets are ignored, reserved offsets read as zero,
-and no access returns an error.
+and the unit itself returns no error.
 
 The traces of 1,344 VTs of 64 bytes do not fit the region, so the trace windows
 are indirect. ``J2_SELECT`` chooses a VT, and ``J2_EXP`` and ``J2_ACC`` show

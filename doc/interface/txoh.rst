@@ -422,7 +422,10 @@ Register region 12
      - 0x020A0100
      - ``[1:0]`` MODE, ``[2]`` TRACE_64, ``[15:8]`` C2, ``[25:16]`` POINTER
 
-``p`` is 0 to 3. A ``SLOT_CFG`` write whose POINTER is above 782 changes nothing
+``p`` is 0 to 3. A write to ``PORT_CTRL``, ``K1K2``, ``S1Z0``, ``USER``,
+``DCC_IDLE`` or a J0 word applies to every byte sent from one frame after its
+acknowledge, and the frame in which it lands may carry either value. ``AIS_L``
+acts sooner (`Line AIS`_). A ``SLOT_CFG`` write whose POINTER is above 782 changes nothing
 and is acknowledged with ``err`` = 1. MODE and POINTER take effect at the slot's
 next frame boundary, C2 at once and TRACE_64 at the next J1 prefetch. A read
 returns the written value. A member uses MODE and POINTER of its group head.
@@ -435,4 +438,5 @@ slot ``s`` is at offset ``64 × s + b``, four bytes to a word with the lowest
 offset in bits ``[7:0]``. Offsets from 0xC000 up are reserved. A 16-byte trace
 uses bytes 0 to 15 of its slot. Accesses are acknowledged within 4 cycles
 outside the reset sweep, and within 21 cycles for the first write to a slot
-after reset.
+after reset. The AXI response of a transmit unit comes one cycle after its
+acknowledge.
