@@ -1,6 +1,6 @@
 # Layout of the units in the stock ASAP7 flow, with laypnr as its OpenROAD
 
-UNITS     ?= csr rxfrm rxline lo es ptrgen xc alarm txoh
+UNITS     ?= $(shell awk '$$1 == "unit" {print $$2}' syn/synth.cfg)
 NUM_CORES ?= 2
 PNR_MINUTES ?= 40
 LAYPNR    ?= $(shell command -v laypnr)
@@ -34,11 +34,11 @@ pnr-estimate:
 	  echo "== $$unit"; cat build/pnr/$$unit/reports/asap7/$$unit/base/estimate.rpt; \
 	done
 
-# Synthesize a unit whose netlist is missing or older than the RTL or the
-# synthesis settings
-SYNTH_INPUTS := $(wildcard rtl/*.sv rtl/*/*.sv rtl/*.f rtl/*/*.f) syn/synth.cfg
+# Synthesize a unit whose netlist is missing or older than the RTL, the
+# synthesis settings or the unit's constraints
+SYNTH_INPUTS := $(wildcard rtl/*.sv rtl/*/*.sv rtl/*.f rtl/*/*.f) syn/synth.cfg syn/pre_place.sdc
 
-build/synth/%/netlist.v: $(SYNTH_INPUTS)
+build/synth/%/netlist.v: $(SYNTH_INPUTS) syn/aoh_%.sdc
 	python3 tools/synth.py --units $* --jobs 1 --threads 2
 
 # Lay out one unit in its own flow folder. The netlist and SDC are put in
