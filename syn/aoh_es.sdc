@@ -5,9 +5,24 @@ set period 3215
 create_clock -name rx_clk -period $period [get_ports rx_clk]
 create_clock -name tx_clk -period $period [get_ports tx_clk]
 
-# The stores and the reset crossing carry every transfer between the clocks
-# through synchronized pointers and fill flags, so no path between them is timed.
-set_clock_groups -asynchronous -group rx_clk -group tx_clk
+# Bound the paths between the clocks. The Gray pointers of the FIFOs reach
+# their synchronizers within half a destination period, without the clock
+# latencies, so their bits arrive less than half a period apart and the other
+# half is left for the skew of the clock trees. The FIFO words arrive within
+# one period, because a word is launched with its write pointer and is read at
+# least two periods after the synchronizer first samples that pointer.
+set gray_max [expr {0.5 * $period}]
+set word_max $period
+set_max_delay -ignore_clock_latency -from [get_clocks rx_clk] -to [get_clocks tx_clk] $word_max
+set_max_delay -ignore_clock_latency -from [get_clocks tx_clk] -to [get_clocks rx_clk] $word_max
+set_max_delay -ignore_clock_latency -from [get_clocks rx_clk] -to [get_cells g_quarter*.u_fifo.u_wgray_sync.meta*] $gray_max
+set_max_delay -ignore_clock_latency -from [get_clocks tx_clk] -to [get_cells g_quarter*.u_fifo.u_rgray_sync.meta*] $gray_max
+
+# Time no hold between the clocks. They are plesiochronous, so their edges
+# meet at every phase. A pointer bit that changes while it is sampled is
+# resolved by its synchronizer, and a word is held until it is read.
+set_false_path -hold -from [get_clocks rx_clk] -to [get_clocks tx_clk]
+set_false_path -hold -from [get_clocks tx_clk] -to [get_clocks rx_clk]
 
 # Port budgets
 set in_max [expr {0.25 * $period}]

@@ -13,6 +13,32 @@ foreach corner $::env(CORNERS) {
     $corner $setup_ws $setup_tns $hold_ws $hold_tns]
 }
 
+# Write the worst slack of the paths from each clock to the other, which the
+# SDC bounds without the clock latencies, and the number of their endpoints
+set clocks {}
+foreach clock [all_clocks] {
+  lappend clocks [get_name $clock]
+}
+foreach corner $::env(CORNERS) {
+  foreach from $clocks {
+    foreach to $clocks {
+      if {$from eq $to} {
+        continue
+      }
+      set ends [find_timing_paths -from [get_clocks $from] -to [get_clocks $to] -path_delay max \
+        -corner $corner -group_path_count 1000000 -endpoint_path_count 1 -sort_by_slack]
+      if {[llength $ends] == 0} {
+        puts $report "crossing $corner $from $to endpoints 0 slack none"
+      } else {
+        set worst [get_property [lindex $ends 0] slack]
+        puts $report [format "crossing %s %s %s endpoints %d slack %.1f" $corner $from $to [llength $ends] $worst]
+      }
+      report_checks -path_delay max -corner $corner -from [get_clocks $from] -to [get_clocks $to] \
+        -fields {fanout} -format full_clock > $::env(REPORTS_DIR)/6_crossing_${from}_${to}_$corner.rpt
+    }
+  }
+}
+
 # Count the signal nets with two or more pins and no wire
 set unrouted 0
 set nets 0

@@ -78,15 +78,48 @@ foreach port [concat [all_inputs -no_clocks] [all_outputs]] {
   }
 }
 
-# Cut the paths between the clocks. The units that hold both pass every
-# transfer between them through the elastic stores, the status channel FIFO,
-# the register bridge or a two-flop synchronizer.
-if {[llength $clocks] > 1} {
-  set groups {}
-  foreach name $clocks {
-    lappend groups -group $name
+# Bound the paths between the clocks instead of cutting them. Every bit that
+# enters the first flop of a two-flop synchronizer (u_*_sync) arrives within
+# half a destination period, without the clock latencies. The bits of a Gray
+# pointer then differ in arrival by less than half a period, and the other
+# half is left for the clock trees, whose skew the bound leaves out, so the
+# synchronizer never samples two changing bits of one pointer.
+set gray_max [expr {0.5 * $period}]
+
+# Every other path between the clocks, a FIFO word or a bridge word, arrives
+# within one destination period. The word is launched on the edge of its
+# pointer or flag and is taken at least two destination periods after the
+# synchronizer first samples that flag, so one period leaves a period for skew.
+set word_max $period
+
+proc synchronizer_inputs {clock} {
+  set cells {}
+  foreach cell [all_registers -clock $clock -cells] {
+    if {[string match *_sync.meta* [get_full_name $cell]]} {
+      lappend cells $cell
+    }
   }
-  set_clock_groups -asynchronous {*}$groups
+  return $cells
+}
+
+# Time no hold between the clocks. They are plesiochronous, so their edges
+# meet at every phase and no hold relation exists between them. A bit that
+# changes while sampled is resolved by its synchronizer, and every word is
+# held from before its flag is raised until after it is taken.
+if {[llength $clocks] > 1} {
+  foreach to $clocks {
+    set synchronizers [synchronizer_inputs $to]
+    foreach from $clocks {
+      if {$from eq $to} {
+        continue
+      }
+      set_max_delay -ignore_clock_latency -from [get_clocks $from] -to [get_clocks $to] $word_max
+      if {[llength $synchronizers] > 0} {
+        set_max_delay -ignore_clock_latency -from [get_clocks $from] -to $synchronizers $gray_max
+      }
+      set_false_path -hold -from [get_clocks $from] -to [get_clocks $to]
+    }
+  }
 }
 
 # Cut the paths from the one-second strobe, which is asynchronous and enters
