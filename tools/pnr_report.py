@@ -7,6 +7,9 @@ import os
 import re
 import sys
 
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+CORNERS = ("WC", "BC")
+
 
 class ReportError(Exception):
     pass
@@ -25,8 +28,19 @@ def metric(figures, key, path):
     return figures[key]
 
 
+def unit_clocks(path):
+    # The clocks of each unit, from the unit lines of the synthesis settings
+    clocks = {}
+    for line in read(path).splitlines():
+        words = line.split("#", 1)[0].split()
+        if words and words[0] == "unit":
+            clocks[words[1]] = words[4:]
+    return clocks
+
+
 def parse_checks(text, path):
     corners = {}
+    crossings = {}
     unrouted = None
     for line in text.splitlines():
         words = line.split()
@@ -38,17 +52,38 @@ def parse_checks(text, path):
                 "setup_ws": float(match.group(2)), "setup_tns": float(match.group(3)),
                 "hold_ws": float(match.group(4)), "hold_tns": float(match.group(5))}
             continue
+        match = re.fullmatch(r"crossing (\S+) (\S+) (\S+) endpoints (\d+) slack (-?[\d.]+|none)", line)
+        if match:
+            corner, source, target, endpoints, slack = match.groups()
+            if (slack == "none") != (endpoints == "0"):
+                raise ReportError(f"{path}: slack and endpoints disagree: {line}")
+            crossings[(corner, source, target)] = {
+                "endpoints": int(endpoints), "slack": None if slack == "none" else float(slack)}
+            continue
         match = re.fullmatch(r"nets (\d+) unrouted (\d+)", line)
         if match:
             unrouted = int(match.group(2))
             continue
         raise ReportError(f"{path}: unparsed line: {line}")
-    for corner in ("WC", "BC"):
+    for corner in CORNERS:
         if corner not in corners:
             raise ReportError(f"{path}: no slack of corner {corner}")
     if unrouted is None:
         raise ReportError(f"{path}: no count of unrouted nets")
-    return corners, unrouted
+    return corners, crossings, unrouted
+
+
+def check_crossings(crossings, clocks, path):
+    # A unit with two clocks needs the paths of each direction at each corner,
+    # and a unit with one clock has none
+    expected = {(corner, source, target) for corner in CORNERS
+                for source in clocks for target in clocks if source != target}
+    missing = sorted(expected - set(crossings))
+    if missing:
+        raise ReportError(f"{path}: no crossing line for {' '.join(missing[0])}")
+    extra = sorted(set(crossings) - expected)
+    if extra:
+        raise ReportError(f"{path}: crossing line for clocks the unit lacks: {' '.join(extra[0])}")
 
 
 def worst_path(path):
@@ -62,7 +97,7 @@ def worst_path(path):
     return {"start": start, "end": end, "slack": float(slack)}
 
 
-def parse_unit(build, unit):
+def parse_unit(build, unit, clocks):
     folder = os.path.join(build, unit)
     logs = os.path.join(folder, "logs", "asap7", unit, "base")
     reports = os.path.join(folder, "reports", "asap7", unit, "base")
@@ -89,7 +124,10 @@ def parse_unit(build, unit):
     result["drc"] = max(result["drc"], markers)
 
     path = os.path.join(reports, "6_unit_checks.rpt")
-    result["corners"], result["unrouted"] = parse_checks(read(path), path)
+    result["corners"], result["crossings"], result["unrouted"] = parse_checks(read(path), path)
+    if unit not in clocks:
+        raise ReportError(f"{unit}: no unit of that name in the synthesis settings")
+    check_crossings(result["crossings"], clocks[unit], path)
     result["setup_path"] = worst_path(os.path.join(reports, "6_worst_setup_WC.rpt"))
     result["hold_path"] = worst_path(os.path.join(reports, "6_worst_hold_BC.rpt"))
 
@@ -99,39 +137,61 @@ def parse_unit(build, unit):
     result["minutes"] = int(seconds) / 60
 
     corners = result["corners"].values()
+    crossing_slacks = [c["slack"] for c in result["crossings"].values() if c["slack"] is not None]
+    result["crossing_ws"] = min(crossing_slacks) if crossing_slacks else None
     result["pass"] = (result["drc"] == 0 and result["unrouted"] == 0
-                      and all(c["setup_ws"] >= 0 and c["hold_ws"] >= 0 for c in corners))
+                      and all(c["setup_ws"] >= 0 and c["hold_ws"] >= 0 for c in corners)
+                      and all(slack >= 0 for slack in crossing_slacks))
     return result
+
+
+def crossing_cell(result):
+    if not result["crossings"]:
+        return "-"
+    if result["crossing_ws"] is None:
+        return "none"
+    return f"{result['crossing_ws']:.1f}"
 
 
 def print_table(results):
     header = (f"{'unit':8} {'cells':>8} {'macros':>6} {'area um2':>10} {'util':>5} "
               f"{'WC setup':>9} {'WC TNS':>9} {'BC setup':>9} {'BC TNS':>9} {'WC hold':>8} {'BC hold':>8} "
-              f"{'DRC':>5} {'unrouted':>8} {'min':>5}  verdict")
+              f"{'crossing':>8} {'DRC':>5} {'unrouted':>8} {'min':>5}  verdict")
     print(header)
     for r in results:
         wc, bc = r["corners"]["WC"], r["corners"]["BC"]
         print(f"{r['unit']:8} {r['cells']:>8} {r['macros']:>6} {r['area']:>10.1f} {r['utilization']:>4.0f}% "
               f"{wc['setup_ws']:>9.1f} {wc['setup_tns']:>9.1f} {bc['setup_ws']:>9.1f} {bc['setup_tns']:>9.1f} "
-              f"{wc['hold_ws']:>8.1f} {bc['hold_ws']:>8.1f} {r['drc']:>5} {r['unrouted']:>8} "
+              f"{wc['hold_ws']:>8.1f} {bc['hold_ws']:>8.1f} {crossing_cell(r):>8} {r['drc']:>5} {r['unrouted']:>8} "
               f"{r['minutes']:>5.1f}  {'pass' if r['pass'] else 'MISS'}")
-    print("slack in ps; setup and hold are the worst slack of each corner, TNS the total negative setup slack")
+    print("slack in ps; setup and hold are the worst slack of each corner, TNS the total negative setup slack;")
+    print("crossing is the worst slack of the bounded paths between the clocks at either corner,")
+    print("none where no path crosses, - for a unit of one clock")
     for r in results:
         for kind in ("setup", "hold"):
             found = r[f"{kind}_path"]
             print(f"{r['unit']}: worst {kind} path {found['slack']:.1f} ps, {found['start']} -> {found['end']}")
+        for (corner, source, target), crossing in sorted(r["crossings"].items()):
+            slack = "no path" if crossing["slack"] is None else f"slack {crossing['slack']:.1f} ps"
+            print(f"{r['unit']}: {corner} {source} -> {target}, {crossing['endpoints']} endpoints, {slack}")
 
 
 def main():
     parser = argparse.ArgumentParser(description="Table of the layout figures of each unit")
     parser.add_argument("--build", default="build/pnr")
+    parser.add_argument("--config", default=os.path.join(ROOT, "syn", "synth.cfg"))
     parser.add_argument("units", nargs="+")
     args = parser.parse_args()
 
     results, errors = [], []
+    try:
+        clocks = unit_clocks(args.config)
+    except ReportError as error:
+        print(f"pnr: FAIL: {error}")
+        return 1
     for unit in args.units:
         try:
-            results.append(parse_unit(args.build, unit))
+            results.append(parse_unit(args.build, unit, clocks))
         except (ReportError, ValueError) as error:
             errors.append(str(error))
     if results:
@@ -140,10 +200,11 @@ def main():
         print(f"pnr: FAIL: {error}")
     missed = [r["unit"] for r in results if not r["pass"]]
     if missed:
-        print(f"pnr: {', '.join(missed)} miss routing or timing")
+        print(f"pnr: {', '.join(missed)} miss routing, timing or the bound between the clocks")
     if errors or missed:
         return 1
-    print(f"pnr: all {len(results)} units routed without DRC and meet setup and hold at both corners")
+    print(f"pnr: all {len(results)} units routed without DRC and meet setup, hold and the bound between "
+          f"the clocks at both corners")
     return 0
 
 
