@@ -5,10 +5,24 @@ set period 3215
 create_clock -name rx_clk -period $period [get_ports rx_clk]
 create_clock -name tx_clk -period $period [get_ports tx_clk]
 
-# The register bridge hands requests and answers over with synchronized
-# toggles and holds the words stable meanwhile, and the configuration is
-# copied into rx_clk the same way, so no path between the clocks is timed.
-set_clock_groups -asynchronous -group rx_clk -group tx_clk
+# Bound the paths between the clocks. The request and answer flags of the
+# register bridge reach their synchronizers within half a destination period,
+# without the clock latencies, as every bit that enters a synchronizer does.
+# The request and answer words, which also carry the receive configuration,
+# arrive within one period, because a word is launched with its flag and is
+# taken at least two periods after the synchronizer first samples that flag.
+set gray_max [expr {0.5 * $period}]
+set word_max $period
+set_max_delay -ignore_clock_latency -from [get_clocks rx_clk] -to [get_clocks tx_clk] $word_max
+set_max_delay -ignore_clock_latency -from [get_clocks tx_clk] -to [get_clocks rx_clk] $word_max
+set_max_delay -ignore_clock_latency -from [get_clocks rx_clk] -to [get_cells u_ack_sync.meta*] $gray_max
+set_max_delay -ignore_clock_latency -from [get_clocks tx_clk] -to [get_cells u_rx.u_req_sync.meta*] $gray_max
+
+# Time no hold between the clocks. They are plesiochronous, so their edges
+# meet at every phase. A bit that changes while it is sampled is resolved by
+# its synchronizer, and a word is held until it is taken.
+set_false_path -hold -from [get_clocks rx_clk] -to [get_clocks tx_clk]
+set_false_path -hold -from [get_clocks tx_clk] -to [get_clocks rx_clk]
 
 # Port budgets
 set in_max [expr {0.25 * $period}]

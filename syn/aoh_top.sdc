@@ -5,10 +5,33 @@ set period 3215
 create_clock -name rx_clk -period $period [get_ports rx_clk]
 create_clock -name tx_clk -period $period [get_ports tx_clk]
 
-# Every transfer between the clocks passes the elastic stores, the status
-# channel FIFO, the register bridge or a two-flop synchronizer, so no path
-# between them is timed.
-set_clock_groups -asynchronous -group rx_clk -group tx_clk
+# Bound the paths between the clocks. Every bit that enters a two-flop
+# synchronizer arrives within half a destination period, without the clock
+# latencies. The bits of a Gray pointer of the elastic stores or the status
+# channel FIFO, and the state and echo pairs of the reset crossing, then
+# arrive less than half a period apart, and the other half is left for the
+# skew of the clock trees. The FIFO words and the words of the register
+# bridge arrive within one period, because a word is launched with its pointer
+# or flag and is taken at least two periods after the synchronizer first
+# samples it.
+set gray_max [expr {0.5 * $period}]
+set word_max $period
+set_max_delay -ignore_clock_latency -from [get_clocks rx_clk] -to [get_clocks tx_clk] $word_max
+set_max_delay -ignore_clock_latency -from [get_clocks tx_clk] -to [get_clocks rx_clk] $word_max
+
+set tx_synchronizers [get_cells {u_es.g_quarter*.u_fifo.u_wgray_sync.meta* u_alarm.u_channel.u_wgray_sync.meta*
+  u_csr.u_ack_sync.meta* u_rst_xing.u_half_b.u_state_sync.meta* u_rst_xing.u_half_b.u_echo_sync.meta*}]
+set rx_synchronizers [get_cells {u_es.g_quarter*.u_fifo.u_rgray_sync.meta* u_alarm.u_channel.u_rgray_sync.meta*
+  u_alarm.u_ca_enable_sync.meta* u_csr.u_rx.u_req_sync.meta* u_rst_xing.u_half_a.u_state_sync.meta*
+  u_rst_xing.u_half_a.u_echo_sync.meta*}]
+set_max_delay -ignore_clock_latency -from [get_clocks rx_clk] -to $tx_synchronizers $gray_max
+set_max_delay -ignore_clock_latency -from [get_clocks tx_clk] -to $rx_synchronizers $gray_max
+
+# Time no hold between the clocks. They are plesiochronous, so their edges
+# meet at every phase. A bit that changes while it is sampled is resolved by
+# its synchronizer, and a word is held until it is taken.
+set_false_path -hold -from [get_clocks rx_clk] -to [get_clocks tx_clk]
+set_false_path -hold -from [get_clocks tx_clk] -to [get_clocks rx_clk]
 
 # Port budgets
 set in_max [expr {0.25 * $period}]
