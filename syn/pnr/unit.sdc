@@ -81,15 +81,15 @@ foreach port [concat [all_inputs -no_clocks] [all_outputs]] {
 # Bound the paths between the clocks instead of cutting them. Every bit that
 # enters the first flop of a two-flop synchronizer (u_*_sync) arrives within
 # half a destination period, without the clock latencies. The bits of a Gray
-# pointer then differ in arrival by less than half a period, and the other
-# half is left for the clock trees, whose skew the bound leaves out, so the
+# pointer then arrive less than half a period apart, and the other half is
+# left for the skew of the clock trees, which the bound leaves out, so the
 # synchronizer never samples two changing bits of one pointer.
 set gray_max [expr {0.5 * $period}]
 
 # Every other path between the clocks, a FIFO word or a bridge word, arrives
 # within one destination period. The word is launched on the edge of its
 # pointer or flag and is taken at least two destination periods after the
-# synchronizer first samples that flag, so one period leaves a period for skew.
+# synchronizer first samples that flag, so a period is left for skew.
 set word_max $period
 
 proc synchronizer_inputs {clock} {
@@ -102,10 +102,6 @@ proc synchronizer_inputs {clock} {
   return $cells
 }
 
-# Time no hold between the clocks. They are plesiochronous, so their edges
-# meet at every phase and no hold relation exists between them. A bit that
-# changes while sampled is resolved by its synchronizer, and every word is
-# held from before its flag is raised until after it is taken.
 if {[llength $clocks] > 1} {
   foreach to $clocks {
     set synchronizers [synchronizer_inputs $to]
@@ -117,6 +113,11 @@ if {[llength $clocks] > 1} {
       if {[llength $synchronizers] > 0} {
         set_max_delay -ignore_clock_latency -from [get_clocks $from] -to $synchronizers $gray_max
       }
+
+      # Time no hold between the clocks. They are plesiochronous, so their
+      # edges meet at every phase. A bit that changes while it is sampled is
+      # resolved by its synchronizer, and every word is held from before its
+      # flag is raised until after it is taken.
       set_false_path -hold -from [get_clocks $from] -to [get_clocks $to]
     }
   }
