@@ -159,11 +159,17 @@ module aoh_hopoh_jq_chk
 endmodule
 
 module aoh_hopoh_lane_chk (
-    input logic clk,
-    input logic rst_n,
-    input logic clearing,
-    input logic op_go
+    input logic       clk,
+    input logic       rst_n,
+    input logic       clearing,
+    input logic       op_go,
+    input logic [3:0] next_place
 );
+
+  // A slot's place stops at the byte after N1
+  a_place_range :
+  assert property (@(posedge clk) disable iff (!rst_n) next_place <= 4'd9)
+  else $error("hopoh: POH place %0d past the end of the SPE", next_place);
 
   // No register access reaches a lane table during the clearing sweep
   a_op_sweep :
@@ -199,8 +205,9 @@ bind aoh_hopoh_jq aoh_hopoh_jq_chk u_jq_chk (
 );
 
 bind aoh_hopoh_lane aoh_hopoh_lane_chk u_lane_chk (
-    .clk     (clk),
-    .rst_n   (rst_n),
-    .clearing(clearing),
-    .op_go   (op_go)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .clearing  (clearing),
+    .op_go     (op_go),
+    .next_place(entry_next.next_place)
 );

@@ -51,7 +51,6 @@ module aoh_hopoh
   logic [LANES-1:0] hold_s2;
   logic [LANES-1:0] unmarked_s2;
   round_t [LANES-1:0] round_s2;
-  row_t [LANES-1:0] row_s2;
   ctype_e [LANES-1:0] ctype_s2;
 
   // Stream stage 3
@@ -128,7 +127,7 @@ module aoh_hopoh
       poh_s1 <= in.poh;
       spe_s2 <= spe_s1;
       j1_s2 <= j1_s1;
-      poh_s2 <= poh_s1 & ~hold_s1;
+      poh_s2 <= poh_s1;
       unmarked_s3 <= unmarked_s2;
       restart_s3 <= restart;
     end
@@ -147,7 +146,6 @@ module aoh_hopoh
     hold_s2 <= hold_s1;
     unmarked_s2 <= unmarked_s1;
     round_s2 <= round_s1;
-    row_s2 <= row_s1;
     ctype_s2 <= ctype_s1;
     data_s3 <= data_s2;
     round_s3 <= round_s2;
@@ -196,7 +194,6 @@ module aoh_hopoh
         .hold_s2     (hold_s2[l]),
         .unmarked_s2 (unmarked_s2[l]),
         .round_s2    (round_s2[l]),
-        .row_s2      (row_s2[l]),
         .data_s2     (data_s2[l]),
         .round_s3    (round_s3[l]),
         .b3_count_s3 (b3_count_s3[l]),
@@ -216,7 +213,7 @@ module aoh_hopoh
         .op_value    (op_value[l])
     );
 
-    assign queue_push[l] = poh_s2[l] && j1_s2[l];
+    assign queue_push[l] = poh_s2[l] && j1_s2[l] && !hold_s2[l];
 
     // Send the H4 phase with each record
     assign h4.valid[l] = evt.valid[l];

@@ -23,7 +23,6 @@ module aoh_hopoh_lane
     input logic   hold_s2,
     input logic   unmarked_s2,
     input round_t round_s2,
-    input row_t   row_s2,
     input byte_t  data_s2,
 
     // Write stage
@@ -86,11 +85,11 @@ module aoh_hopoh_lane
   path_status_t status_next;
   label_t label_next;
   logic tim_s2;
+  logic poh_taken;
   logic is_j1;
+  logic spe_start;
   logic active;
-  logic [3:0] poh_index;
   logic [3:0] poh_byte;
-  logic repeat_row;
   logic [3:0] rei_value;
   logic [2:0] erdi_code;
   logic [3:0] rdi_frames;
@@ -154,6 +153,7 @@ module aoh_hopoh_lane
       entry_cur.status = '0;
       entry_cur.poh = '0;
       entry_cur.seen = 1'b0;
+      entry_cur.next_place = '0;
       entry_cur.acc_ok = 1'b0;
       entry_cur.acc_bip = '0;
     end
@@ -161,8 +161,11 @@ module aoh_hopoh_lane
 
   assign cfg_s2 = entry_cur.cfg;
 
-  assign is_j1 = poh_s2 && j1_s2;
-  assign active = poh_s2 && (is_j1 || entry_cur.seen);
+  // Process no POH byte in hold
+  assign poh_taken = poh_s2 && !hold_s2;
+  assign is_j1 = poh_taken && j1_s2;
+  assign spe_start = poh_s2 && j1_s2;
+  assign active = poh_taken && (is_j1 || entry_cur.seen);
   assign state_cur = entry_cur.seen ? entry_cur.poh : '0;
   assign status_cur = entry_cur.status;
   assign rdi_frames = sdh ? 4'(RDI_FRAMES_SDH) : 4'(RDI_FRAMES_SONET);
@@ -170,18 +173,11 @@ module aoh_hopoh_lane
   assign erdi_code = data_s2[3:1];
   assign h4_in_sequence = (data_s2[1:0] == status_cur.h4_phase + 2'd1);
 
-  // Position of the byte in the POH column
-  always_comb begin
-    if (row_s2 >= state_cur.j1_row) begin
-      poh_index = row_s2 - state_cur.j1_row;
-    end else begin
-      poh_index = row_s2 + 4'(ROWS) - state_cur.j1_row;
-    end
-  end
-
-  // Number a second POH byte in one row as the next byte, because a POH byte carried in H3 shares row 3 with the next
-  assign repeat_row = !is_j1 && (row_s2 == state_cur.last_row);
-  assign poh_byte   = repeat_row ? poh_index + 4'd1 : poh_index;
+  // Number the byte by its place in the SPE
+  // The place is counted over every POH mark from the J1 on, so a justification that moves
+  // POH bytes to another row changes no number. Held marks are counted as well, because the
+  // marks go on at the held offset.
+  assign poh_byte = entry_cur.next_place;
 
   // Update the slot for one POH byte
   always_comb begin
@@ -191,15 +187,10 @@ module aoh_hopoh_lane
     b3_byte = 1'b0;
     rei_byte = 1'b0;
 
-    state_next.last_row = row_s2;
     if (is_j1) begin
-      state_next.j1_row  = row_s2;
       state_next.b3_spe  = '0;
       state_next.rei_spe = '0;
     end else begin
-      if (repeat_row) begin
-        state_next.j1_row = (state_cur.j1_row == '0) ? row_t'(ROWS - 1) : state_cur.j1_row - row_t'(1);
-      end
       unique case (poh_byte)
         POH_B3: b3_byte = active;
 
@@ -295,6 +286,13 @@ module aoh_hopoh_lane
       entry_next.seen   = 1'b1;
       entry_next.poh    = state_next;
       entry_next.status = status_next;
+    end
+
+    // Count the place of the next POH byte
+    if (spe_start) begin
+      entry_next.next_place = 4'd1;
+    end else if (poh_s2 && entry_cur.next_place != 4'(POH_BYTES)) begin
+      entry_next.next_place = entry_cur.next_place + 4'd1;
     end
   end
 

@@ -4,6 +4,7 @@ package aoh_hopoh_pkg;
   import aoh_pkg::*;
 
   localparam int COUNT_W = 32;
+  localparam int POH_BYTES = 9;
 
   typedef struct packed {
     logic  tim_en;
@@ -15,8 +16,6 @@ package aoh_hopoh_pkg;
   localparam slot_cfg_t CFG_RESET = '{tim_en: 1'b0, trace_16: 1'b0, exp_c2: 8'h01};
 
   typedef struct packed {
-    row_t       j1_row;
-    row_t       last_row;
     logic [3:0] b3_spe;
     logic [3:0] rei_spe;
     byte_t      c2_cand;
@@ -51,6 +50,7 @@ package aoh_hopoh_pkg;
     path_status_t       status;
     poh_state_t         poh;
     logic               seen;
+    logic [3:0]         next_place;
     logic               acc_ok;
     byte_t              acc_bip;
   } slot_entry_t;

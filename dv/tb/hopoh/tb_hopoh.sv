@@ -106,6 +106,7 @@ module tb_hopoh;
   bit meet_on;
   bit restart_map;
   bit reset_check;
+  bit justify_on;
   int frame_now;
   int error_count;
   int record_count;
@@ -135,7 +136,6 @@ module tb_hopoh;
 
   // Model of the POH processing
   bit seen[SLOTS];
-  int j1_row_rx[SLOTS];
   int b3_spe[SLOTS];
   int rei_spe[SLOTS];
   byte_t c2_cand[SLOTS];
@@ -189,6 +189,19 @@ module tb_hopoh;
   bit h4_bad[SLOTS];
   int h4_tx[SLOTS];
   int h4_last[SLOTS];
+
+  // Pointer adjustments of heads whose POH column is the one SPE column of the short row.
+  // An increment takes the stuff byte in row 3, column 3, which leaves row 3 without a POH
+  // byte, and a decrement carries a POH byte in H3, which puts two in row 3. Members follow
+  // the place that their head gave the byte.
+  int adjust[SLOTS];
+  int last_adjust[SLOTS];
+  int tx_place[SLOTS];
+  int place_at[SLOTS];
+  int increments;
+  int decrements;
+  int j1_in_h3;
+  int moved_by_increment[ROWS];
 
   expected_t expected_q[LANES][$];
   int max_queue;
@@ -534,19 +547,17 @@ module tb_hopoh;
     acc_written[slot][p] = 1;
   endtask
 
-  // One POH byte of a head in the model
-  task automatic model_poh(int lane, int slot, int row, byte_t b, bit is_j1);
-    int idx;
+  // One POH byte of a head in the model, numbered by its place in the SPE
+  task automatic model_poh(int lane, int slot, int idx, byte_t b, bit is_j1, bit held);
+    if (held) return;
     if (is_j1) begin
       seen[slot] = 1;
-      j1_row_rx[slot] = row;
       b3_spe[slot] = 0;
       rei_spe[slot] = 0;
       model_trace(slot, b);
       return;
     end
     if (!seen[slot]) return;
-    idx = (row - j1_row_rx[slot] + ROWS) % ROWS;
     unique case (idx)
       1: begin
         if (!group_ok[slot] && frame_now >= 4) skipped_b3++;
@@ -716,6 +727,32 @@ module tb_hopoh;
     return b;
   endfunction
 
+  // Place of the POH byte that a head sends at a position, or -1 where it sends none
+  function automatic int next_place(int h, int row, int col, bit stuff);
+    int place = -1;
+    bit in_h3 = adjust[h] < 0 && row == STUFF_ROW && col == H3_COL;
+    if (stuff) moved_by_increment[tx_place[h]]++;
+    if ((col == poh_col[h] && !stuff) || in_h3) begin
+      place = tx_place[h];
+      tx_place[h] = (tx_place[h] + 1) % ROWS;
+      if (in_h3 && place == 0) j1_in_h3++;
+    end
+    return place;
+  endfunction
+
+  // Choose the adjustments of a frame, at least 4 frames apart for each head
+  task automatic plan_adjustments(int f, int count);
+    for (int s = 0; s < SLOTS; s++) begin
+      adjust[s] = 0;
+      if (head_of[s] != s || f < 2 || f >= count - 2 || frame_now - last_adjust[s] < 4) continue;
+      if ($urandom_range(0, 2) != 0) continue;
+      adjust[s] = ($urandom_range(0, 1) == 1) ? 1 : -1;
+      last_adjust[s] = frame_now;
+      if (adjust[s] > 0) increments++;
+      else decrements++;
+    end
+  endtask
+
   // A lost slot has no marks from the H3 byte of frame lost_from to the byte before that of lost_to
   function automatic bit lost_at(int slot, int row, int col);
     int after_h3 = (row > STUFF_ROW || (row == STUFF_ROW && col >= H3_COL)) ? 1 : 0;
@@ -879,9 +916,15 @@ module tb_hopoh;
       bit poh = 0;
       bit held = stream.hold[l/4] || (sweep_left > 0);
       bit lost = lost_at(s, row, col);
+      bit stuff = adjust[h] > 0 && row == STUFF_ROW && col == FIRST_SPE_COL;
       bit unmarked;
       byte_t b = byte_t'($urandom);
-      if (col == poh_col[h]) begin
+      if (justify_on) begin
+        if (s == h) place_at[h] = next_place(h, row, col, stuff);
+        idx = place_at[h];
+        j1  = (idx == 0);
+        poh = (s == h) && idx >= 0;
+      end else if (col == poh_col[h]) begin
         idx = (row - j1_row_tx[h] + ROWS) % ROWS;
         j1  = (idx == 0);
         poh = (s == h);
@@ -906,7 +949,7 @@ module tb_hopoh;
         if (s == h) tx_group[h] = tx_parity[s];
         else tx_group[h] ^= tx_parity[s];
         tx_parity[s] = b;
-      end else begin
+      end else if (!stuff) begin
         tx_parity[s] ^= b;
       end
 
@@ -917,7 +960,7 @@ module tb_hopoh;
       end
       unmarked = lost && col >= FIRST_SPE_COL && !(row == STUFF_ROW && col == FIRST_SPE_COL);
       stream.data[l] = b;
-      stream.spe[l] = !lost;
+      stream.spe[l] = !lost && !stuff;
       stream.j1[l] = j1;
       stream.poh[l] = poh;
       stream.v5[l] = 1'b0;
@@ -936,16 +979,16 @@ module tb_hopoh;
           started[s] = !held;
         end else if (held) begin
           started[s] = 0;
-        end else if (!lost) begin
+        end else if (!lost && !stuff) begin
           parity[s] ^= b;
         end
         if (unmarked) begin
           started[s]  = 0;
           group_ok[h] = 0;
         end
-        if (poh && !held) begin
-          if (j1) model_first_j1(s);
-          model_poh(l, s, row, b, j1);
+        if (poh) begin
+          if (j1 && !held) model_first_j1(s);
+          model_poh(l, s, idx, b, j1, held);
         end
       end
     end
@@ -999,6 +1042,15 @@ module tb_hopoh;
       require(skipped_b3 > 0, "a group value left out because of a lost member");
     end
     if (test_name == "h4_lom") require(rises[6] > 0 && falls[6] > 0, "LOM entry and exit");
+    if (justify_on) begin
+      $display("%s: %0d increments, %0d decrements, %0d with the J1 in H3", test_name, increments,
+               decrements, j1_in_h3);
+      $display("%s: increments that moved J1 %0d, B3 %0d, C2 %0d, G1 %0d, F2 %0d, H4 %0d times",
+               test_name, moved_by_increment[0], moved_by_increment[1], moved_by_increment[2],
+               moved_by_increment[3], moved_by_increment[4], moved_by_increment[5]);
+      require(increments > 0 && decrements > 0 && j1_in_h3 > 0, "increments and decrements");
+      for (int k = 0; k <= 5; k++) require(moved_by_increment[k] > 0, "each POH byte moved");
+    end
     if (test_name == "b3_groups" || test_name == "b3_clean") begin
       $display("%s: %0d B3 bytes of heads compared with their group value", test_name,
                compared_b3);
@@ -1245,6 +1297,7 @@ module tb_hopoh;
     while (!(pos_row == 0 && pos_col == 0 && pos_round == 0)) @(posedge clk);
     for (int f = 0; f < count; f++) begin
       frame_now++;
+      if (justify_on) plan_adjustments(f, count);
       if (restart_port >= 0 && f == restart_frame) begin
         $display("[%0t] %s: holding port %0d for a restart in frame %0d", $time, test_name,
                  restart_port, f);
@@ -1557,6 +1610,7 @@ module tb_hopoh;
     restart_live = 0;
     restart_map = 0;
     reset_check = 0;
+    justify_on = 0;
     frame_now = -1;
     skipped_b3 = 0;
     map = "sts1";
@@ -1733,6 +1787,20 @@ module tb_hopoh;
         restart_frame = 20;
         frames = 40;
       end
+      "justify_poh", "justify_poh_1x768": begin
+        map = "mix4x192";
+        if (test_name == "justify_poh_1x768") begin
+          map = "mix1x768";
+          mode768 = 1;
+          std_mask = 'b0001;
+        end
+        b3_errors_on = 1;
+        g1_random = 1;
+        c2_segments = 1;
+        h4_errors = 1;
+        justify_on = 1;
+        frames = 40;
+      end
       "reset_mid": begin
         map = "mix4x192";
         b3_errors_on = 1;
@@ -1772,6 +1840,8 @@ module tb_hopoh;
         poh_col[s] = random_pointers ? $urandom_range(0, ROW_COLS - 1) : 1;
         j1_row_tx[s] = random_pointers ? $urandom_range(0, ROWS - 1) : 3;
         start_plan(s);
+        if (justify_on) poh_col[s] = FIRST_SPE_COL;
+        tx_place[s] = (ROWS - j1_row_tx[s]) % ROWS;
       end
     end
     // Members get plans too when they can become heads in a restart
@@ -1787,6 +1857,8 @@ module tb_hopoh;
       j1_row_tx[s] = j1_row_tx[head_of[s]];
       tx_parity[s] = 0;
       tx_group[s] = 0;
+      adjust[s] = 0;
+      last_adjust[s] = -100;
       lost_from[s] = -1;
       lost_to[s] = -1;
       read_b3[s] = 0;
