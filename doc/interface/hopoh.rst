@@ -249,6 +249,10 @@ send nothing.
    * - ``rei``
      - REI-P count of this SPE (0 to 8).
 
+Both counts start at 0 with every J1 mark of the head, held or not, and return
+to 0 once a record has sent them. A record whose B3 or G1 byte arrived in hold
+or was never seen therefore carries 0 for it, never a count of an earlier SPE.
+
 Slot tables
 ^^^^^^^^^^^
 
@@ -296,7 +300,8 @@ ignored by the POH and trace processing, and the B3 accumulation of every slot
 that is visited is marked incomplete. A J1 or SPE-start mark during hold still
 closes the previous SPE of its slot for B3, so the B3 byte that follows the hold
 is compared only when that SPE was complete. The marks of held POH bytes still
-count for the numbering of the bytes after the hold.
+count for the numbering of the bytes after the hold, and a held J1 still starts
+the B3 and REI-P counts of its SPE at 0.
 
 A pulse of ``cfg.restart`` for a port clears the POH state of all its slots, as
 reset does: the place of the next POH byte, the B3 and group validity, the accepted C2, RDI, ERDI,

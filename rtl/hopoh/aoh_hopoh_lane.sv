@@ -187,10 +187,7 @@ module aoh_hopoh_lane
     b3_byte = 1'b0;
     rei_byte = 1'b0;
 
-    if (is_j1) begin
-      state_next.b3_spe  = '0;
-      state_next.rei_spe = '0;
-    end else begin
+    if (!is_j1) begin
       unique case (poh_byte)
         POH_B3: b3_byte = active;
 
@@ -293,6 +290,13 @@ module aoh_hopoh_lane
       entry_next.next_place = 4'd1;
     end else if (poh_s2 && entry_cur.next_place != 4'(POH_BYTES)) begin
       entry_next.next_place = entry_cur.next_place + 4'd1;
+    end
+
+    // Clear the SPE's counts once its record has sent them and at every J1, held or not,
+    // so that a record never carries the counts of an earlier SPE
+    if (record || spe_start) begin
+      entry_next.poh.b3_spe  = '0;
+      entry_next.poh.rei_spe = '0;
     end
   end
 

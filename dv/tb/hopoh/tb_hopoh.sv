@@ -107,6 +107,8 @@ module tb_hopoh;
   bit restart_map;
   bit reset_check;
   bit justify_on;
+  longint hold_from[$];
+  longint hold_to[$];
   int frame_now;
   int error_count;
   int record_count;
@@ -202,6 +204,10 @@ module tb_hopoh;
   int decrements;
   int j1_in_h3;
   int moved_by_increment[ROWS];
+
+  // Records whose SPE began with a J1 in hold
+  bit j1_held[SLOTS];
+  int held_j1_records;
 
   expected_t expected_q[LANES][$];
   int max_queue;
@@ -548,12 +554,16 @@ module tb_hopoh;
   endtask
 
   // One POH byte of a head in the model, numbered by its place in the SPE
+  // A held byte is not processed, but its J1 still starts the counts of a new SPE.
   task automatic model_poh(int lane, int slot, int idx, byte_t b, bit is_j1, bit held);
+    if (is_j1) begin
+      b3_spe[slot]  = 0;
+      rei_spe[slot] = 0;
+      j1_held[slot] = held && seen[slot];
+    end
     if (held) return;
     if (is_j1) begin
       seen[slot] = 1;
-      b3_spe[slot] = 0;
-      rei_spe[slot] = 0;
       model_trace(slot, b);
       return;
     end
@@ -633,6 +643,10 @@ module tb_hopoh;
         e.rec.b3_errors = 4'(b3_spe[slot]);
         e.rec.rei = 4'(rei_spe[slot]);
         expected_q[lane].push_back(e);
+        if (j1_held[slot]) held_j1_records++;
+        j1_held[slot] = 0;
+        b3_spe[slot]  = 0;
+        rei_spe[slot] = 0;
       end
       default: ;
     endcase
@@ -752,6 +766,13 @@ module tb_hopoh;
       else decrements++;
     end
   endtask
+
+  function automatic bit in_hold_window(longint at);
+    foreach (hold_from[i]) begin
+      if (at >= hold_from[i] && at < hold_to[i]) return 1;
+    end
+    return 0;
+  endfunction
 
   // A lost slot has no marks from the H3 byte of frame lost_from to the byte before that of lost_to
   function automatic bit lost_at(int slot, int row, int col);
@@ -1051,6 +1072,10 @@ module tb_hopoh;
       require(increments > 0 && decrements > 0 && j1_in_h3 > 0, "increments and decrements");
       for (int k = 0; k <= 5; k++) require(moved_by_increment[k] > 0, "each POH byte moved");
     end
+    if (hold_from.size() > 0) begin
+      $display("%s: %0d records of SPEs whose J1 was held", test_name, held_j1_records);
+      require(held_j1_records > 0, "a record after a held J1");
+    end
     if (test_name == "b3_groups" || test_name == "b3_clean") begin
       $display("%s: %0d B3 bytes of heads compared with their group value", test_name,
                compared_b3);
@@ -1326,7 +1351,8 @@ module tb_hopoh;
             end
             if (!rst_n) model_reset();
             for (int q = 0; q < QUARTERS; q++) begin
-              stream.hold[q] = (q == hold_quarter) && f >= hold_start && f < hold_start + hold_frames;
+              stream.hold[q] = (q == hold_quarter) &&
+                  ((f >= hold_start && f < hold_start + hold_frames) || in_hold_window(cycle_count));
             end
 
             // Restart a held port once the unit has nothing of it in flight
@@ -1801,6 +1827,17 @@ module tb_hopoh;
         justify_on = 1;
         frames = 40;
       end
+      "hold_spe": begin
+        b3_errors_on = 1;
+        g1_random = 1;
+        hold_quarter = 1;
+        frames = 30;
+        for (int k = 1; k <= 4; k++) begin
+          longint from = longint'(6 * k * FRAME_CYCLES + $urandom_range(0, FRAME_CYCLES - 1));
+          hold_from.push_back(from);
+          hold_to.push_back(from + longint'($urandom_range(ROW_CYCLES / 2, 5 * ROW_CYCLES)));
+        end
+      end
       "reset_mid": begin
         map = "mix4x192";
         b3_errors_on = 1;
@@ -1859,6 +1896,7 @@ module tb_hopoh;
       tx_group[s] = 0;
       adjust[s] = 0;
       last_adjust[s] = -100;
+      j1_held[s] = 0;
       lost_from[s] = -1;
       lost_to[s] = -1;
       read_b3[s] = 0;
