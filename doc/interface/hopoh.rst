@@ -54,8 +54,7 @@ The unit relies on three per-lane marks of the input stream. ``spe`` is high on
 every SPE byte of a slot, POH included. ``j1`` is high on the J1 byte of a head
 and on the first SPE byte of every member. ``poh`` is high on the nine POH column
 bytes of a head, in the order J1, B3, C2, G1, F2, H4, Z3, K3, N1, normally one
-per row.
-The first of them coincides with ``j1``.
+per row. The first of them coincides with ``j1``.
 
 A POH byte is identified by its place in the SPE, not by its row. The byte
 marked ``j1`` is byte 0, and every later ``poh`` mark of the slot is the next
@@ -64,8 +63,8 @@ A justification therefore changes no number, although it moves POH bytes to
 other rows. After an increment from an offset with ``P mod 87`` = 86, row 3
 carries no POH byte and the rest of the SPE comes one row later. After a
 decrement from an offset with ``P mod 87`` = 0, row 3 carries two POH bytes, one
-in H3 and one in column 89. A J1 carried in H3 after a decrement from pointer 0 is byte 0, and
-the B3 byte that follows it in row 3 is byte 1.
+in H3 and one in column 89. A J1 carried in H3 after a decrement from pointer 0
+is byte 0, and the B3 byte that follows it in row 3 is byte 1.
 
 Marks that arrive while ``hold`` is asserted are counted too, because the
 marks go on at the held offset, but their bytes are not processed. A head
@@ -260,10 +259,9 @@ Each lane keeps the state of its 48 slots in one table of 48 entries with one
 read and one write port. An entry holds the slot's ``SLOT_CFG``, both counters,
 the path status, the POH persistence counts, the flag of its first J1, the
 place of its next POH byte and the running B3 parity of its SPE, 138 bits in
-all. The lane reads the entry of a
-slot in the cycle before the slot's byte is processed, updates it with the
-byte, adds the B3 and REI-P counts in the cycle after, and writes the entry
-back. A slot returns only every 48 cycles, so the entry is written long before
+all. The lane reads the entry of a slot in the cycle before the slot's byte is
+processed, updates it with the byte, adds the B3 and REI-P counts in the cycle
+after, and writes the entry back. A slot returns only every 48 cycles, so the entry is written long before
 it is read again.
 
 The state below does not follow the lane's own round and is kept in flops.
@@ -299,15 +297,15 @@ nothing and change no defect state. POH bytes and J1 bytes arriving then are
 ignored by the POH and trace processing, and the B3 accumulation of every slot
 that is visited is marked incomplete. A J1 or SPE-start mark during hold still
 closes the previous SPE of its slot for B3, so the B3 byte that follows the hold
-is compared only when that SPE was complete. The marks of held POH bytes still
-count for the numbering of the bytes after the hold, and a held J1 still starts
-the B3 and REI-P counts of its SPE at 0.
+is compared only when that SPE was complete. The ``poh`` and ``j1`` marks of
+held bytes still number the POH bytes and start the record counts, as described
+under Stream marks and Records.
 
 A pulse of ``cfg.restart`` for a port clears the POH state of all its slots, as
-reset does: the place of the next POH byte, the B3 and group validity, the accepted C2, RDI, ERDI,
-LOM, TIM and the trace alignment. Counters and ``SLOT_CFG`` keep their values.
-The group validity, TIM, ``TRACE_STABLE`` and the trace alignment are kept in
-flops and cleared at once. The rest is cleared by a pass of 48 cycles over the
+reset does: the place of the next POH byte, the B3 and group validity, the
+accepted C2, RDI, ERDI, LOM, TIM and the trace alignment. Counters and
+``SLOT_CFG`` keep their values. The group validity, TIM, ``TRACE_STABLE`` and
+the trace alignment are kept in flops and cleared at once. The rest is cleared by a pass of 48 cycles over the
 tables of the port's lanes, which reads every entry, clears the fields above in
 it, processes the slot's byte as usual and writes the entry back. The pass
 covers the bytes on ``in`` from the cycle before the pulse to the 46th cycle
