@@ -2,25 +2,32 @@
 
 module aoh_txoh_chk
   import aoh_pkg::*;
+  import aoh_txoh_pkg::*;
 (
-    input logic                  clk,
-    input logic                  rst_n,
-    input logic                  sweep_busy,
-    input logic                  reg_req,
-    input logic                  reg_ack,
-    input logic                  trace_req,
-    input logic                  trace_ack,
-    input logic [LANES-1:0]      add_req_spe,
-    input logic [LANES-1:0]      add_req_j1,
-    input logic [LANES-1:0]      add_req_v5,
-    input logic [PORTS-1:0]      sdcc_ready,
-    input logic [PORTS-1:0]      ldcc_ready,
-    input logic [PORTS-1:0][2:0] port_status,
-    input logic [PORTS-1:0]      rei_l_take,
-    input logic [LANES-1:0]      rei_p_take,
-    input logic                  trace_clear,
-    input logic                  trace_ram_we,
-    input logic [     31:0]      trace_ram_wdata
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         sweep_busy,
+    input logic                         reg_req,
+    input logic                         reg_ack,
+    input logic                         trace_req,
+    input logic                         trace_ack,
+    input logic        [LANES-1:0]      add_req_spe,
+    input logic        [LANES-1:0]      add_req_j1,
+    input logic        [LANES-1:0]      add_req_v5,
+    input logic        [PORTS-1:0]      sdcc_ready,
+    input logic        [PORTS-1:0]      ldcc_ready,
+    input logic        [PORTS-1:0][2:0] port_status,
+    input logic        [PORTS-1:0]      rei_l_take,
+    input logic        [LANES-1:0]      rei_p_take,
+    input logic                         trace_clear,
+    input logic                         trace_ram_we,
+    input logic        [     31:0]      trace_ram_wdata,
+    input logic        [LANES-1:0]      pre_spe,
+    input logic        [LANES-1:0]      pre_j1,
+    input qtime_t                       pre_tag,
+    input qtime_t                       req_tt,
+    input lane_class_t [LANES-1:0]      req_class,
+    input logic        [LANES-1:0]      req_j1
 );
 
   logic reg_open;
@@ -114,6 +121,25 @@ module aoh_txoh_chk
       .done  (trace_ack)
   );
 
+  // The registered lo.pre_* equal the request decode of the same cycle
+  logic [LANES-1:0] decode_spe;
+  logic [LANES-1:0] decode_j1;
+
+  for (genvar l = 0; l < LANES; l++) begin : g_pre
+    assign decode_spe[l] = !sweep_busy && (req_class[l].mode == TXM_ADD) && req_class[l].spe;
+    assign decode_j1[l]  = !sweep_busy && req_j1[l];
+  end
+
+  a_pre_tag :
+  assert property (@(posedge clk) disable iff (!rst_n) pre_tag == req_tt)
+  else $error("txoh: lo.pre_tag is not the request position");
+  a_pre_spe :
+  assert property (@(posedge clk) disable iff (!rst_n) pre_spe == decode_spe)
+  else $error("txoh: lo.pre_spe %h differs from the request decode %h", pre_spe, decode_spe);
+  a_pre_j1 :
+  assert property (@(posedge clk) disable iff (!rst_n) pre_j1 == decode_j1)
+  else $error("txoh: lo.pre_j1 %h differs from the request decode %h", pre_j1, decode_j1);
+
   // REI-L is taken once per frame and REI-P never during the sweep
   a_rei_l_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) (rei_l_take != '0) |=> (rei_l_take == '0));
@@ -140,5 +166,11 @@ bind aoh_txoh aoh_txoh_chk u_chk (
     .rei_p_take     (ca.rei_p_take),
     .trace_clear    (u_trace.clear_active),
     .trace_ram_we   (u_trace.ram_we),
-    .trace_ram_wdata(u_trace.ram_wdata)
+    .trace_ram_wdata(u_trace.ram_wdata),
+    .pre_spe        (lo.pre_spe),
+    .pre_j1         (lo.pre_j1),
+    .pre_tag        (lo.pre_tag),
+    .req_tt         (u_path.req_tt),
+    .req_class      (u_path.req_class),
+    .req_j1         (u_path.req_j1)
 );

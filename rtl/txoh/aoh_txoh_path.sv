@@ -71,13 +71,21 @@ module aoh_txoh_path
   active_t     [  LANES-1:0][ROUNDS-1:0] active;
   logic        [  LANES-1:0][ROUNDS-1:0] changed;
 
-  qtime_t                                in_tt_q;
   qtime_t                                req_tt;
   logic                                  req_boundary;
   offset_t                               req_base;
   lane_class_t [  LANES-1:0]             req_class;
   logic        [  LANES-1:0]             req_spe;
   logic        [  LANES-1:0]             req_j1;
+
+  round_t                                ahead_round;
+  col_t                                  ahead_col;
+  row_t                                  ahead_row;
+  offset_t                               ahead_base;
+  logic                                  ahead_hold;
+  logic                                  ahead_clear;
+  logic        [  LANES-1:0]             ahead_spe;
+  logic        [  LANES-1:0]             ahead_j1;
 
   lane_class_t [   PIPE-1:0][ LANES-1:0] class_pipe;
   qtime_t      [   PIPE-1:0]             tt_pipe;
@@ -99,18 +107,37 @@ module aoh_txoh_path
   logic                                  in_h1;
   logic                                  in_h2;
 
-  // Step back to the request position from the input position of the cycle
-  // before, one round less, so that the request decode behind lo.pre_* does
-  // not start at an input port. The transmit position runs on by one round
-  // every cycle, so the request position is unchanged. It can differ only in
-  // the first cycles after reset, while the sweep holds the requests off.
+  // Register the request position, taken a cycle early and so one round less back
   always_ff @(posedge clk) begin
-    in_tt_q <= in_tt;
+    req_tt <= tt_back(in_tt, REQ_LEAD - 1);
   end
 
-  assign req_tt       = tt_back(in_tt_q, REQ_LEAD - 1);
   assign req_boundary = (req_tt.row == '0) && (req_tt.col == '0);
   assign req_base     = row_base(req_tt.row) + offset_t'(req_tt.col) - offset_t'(TOH_COLS);
+
+  // Step to the request position of the next cycle. The transmit position runs
+  // on by one round every cycle and can stall only in reset, and the sweep
+  // holds lo.pre_* off for longer than the stall.
+  always_comb begin
+    ahead_round = req_tt.round + 1'b1;
+    ahead_col   = req_tt.col;
+    ahead_row   = req_tt.row;
+    if (req_tt.round == round_t'(ROUNDS - 1)) begin
+      ahead_round = '0;
+      ahead_col   = req_tt.col + 1'b1;
+      if (req_tt.col == col_t'(COLS - 1)) begin
+        ahead_col = '0;
+        ahead_row = (req_tt.row == row_t'(ROWS - 1)) ? '0 : req_tt.row + 1'b1;
+      end
+    end
+  end
+
+  assign ahead_base  = row_base(ahead_row) + offset_t'(ahead_col) - offset_t'(TOH_COLS);
+
+  // Hold lo.pre_* off while the sweep goes on in the next cycle, and take the
+  // entry that the sweep clears in this cycle as cleared
+  assign ahead_hold  = sweep_busy && (sweep_round != round_t'(ROUNDS - 1));
+  assign ahead_clear = sweep_busy && (sweep_round == ahead_round);
 
   for (genvar l = 0; l < LANES; l++) begin : g_req
     ctype_e   req_ctype;
@@ -160,8 +187,18 @@ module aoh_txoh_path
 
     assign req_spe[l] = (mode_now == TXM_ADD) && spe && !gen_poh;
     assign req_j1[l] = (mode_now == TXM_ADD) && spe && (spe_byte == '0);
-    assign pre_spe[l] = !sweep_busy && (mode_now == TXM_ADD) && spe;
-    assign pre_j1[l] = !sweep_busy && req_j1[l];
+
+    // Decode lo.pre_* of the next cycle. They are high only in the SPE, away
+    // from column 0 where a new mode is taken, so the slot's own entry decides
+    // and no write of this cycle is forwarded. With the pointer at most
+    // OFFSET_MAX, J1 is where the SPE byte count equals it.
+    active_t act_ahead;
+    logic    add_ahead;
+
+    assign act_ahead = active[l][ahead_round];
+    assign add_ahead = (act_ahead.mode == TXM_ADD) && !ahead_clear;
+    assign ahead_spe[l] = add_ahead && (ahead_col >= col_t'(TOH_COLS));
+    assign ahead_j1[l] = ahead_spe[l] && (ahead_base == act_ahead.pointer);
 
     // Take the new mode at the slot's frame boundary
     always_ff @(posedge clk) begin
@@ -188,8 +225,19 @@ module aoh_txoh_path
     end
   end
 
-  assign add_tag = tt_pipe[0];
+  // Present the next requests to the low-order side
+  always_ff @(posedge clk) begin
+    if (!rst_n || ahead_hold) begin
+      pre_spe <= '0;
+      pre_j1  <= '0;
+    end else begin
+      pre_spe <= ahead_spe;
+      pre_j1  <= ahead_j1;
+    end
+  end
+
   assign pre_tag = req_tt;
+  assign add_tag = tt_pipe[0];
 
   // Carry the classification to the add stage. It is zero during the sweep,
   // because the tables are not valid yet.
