@@ -249,14 +249,21 @@ module aoh_lo_tx
     state_1 <= state_0;
   end
 
-  // Request the bytes of the lane
-  always_comb begin
-    add.req_own = '0;
-    add.req_spe = '0;
-    add.req_v5 = '0;
-    add.req_own[sel.lane] = byte_1.valid && byte_1.own;
-    add.req_spe[sel.lane] = byte_1.valid && byte_1.own && byte_1.spe;
-    add.req_v5[sel.lane] = byte_1.valid && byte_1.own && byte_1.v5;
+  // Request the bytes of the lane. The requests leave from flops, because
+  // aoh_txoh merges them into the add bus without a register.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      add.req_own <= '0;
+      add.req_spe <= '0;
+      add.req_v5  <= '0;
+    end else begin
+      add.req_own           <= '0;
+      add.req_spe           <= '0;
+      add.req_v5            <= '0;
+      add.req_own[sel.lane] <= byte_0.valid && byte_0.own;
+      add.req_spe[sel.lane] <= byte_0.valid && byte_0.own && byte_0.spe;
+      add.req_v5[sel.lane]  <= byte_0.valid && byte_0.own && byte_0.v5;
+    end
   end
 
   // Step the slot to its next SPE byte
@@ -322,18 +329,32 @@ module aoh_lo_tx
     cfg_5 <= cfg_4;
   end
 
-  // Ask for the remote indications at V5 and K4 of an add VT
+  // Ask for the remote indications at V5 and K4 of an add VT. The request is
+  // decided a stage early and sent from flops, because the alarm unit decodes
+  // it before its first register.
+  logic add_vc_3;
+  voff_t index_3;
   tx_byte_t byte_4;
   tx_state_t state_4;
   logic add_vc_4;
 
-  assign byte_4 = byte_q[4];
-  assign state_4 = state_q[4];
-  assign add_vc_4 = byte_4.valid && byte_4.vc_byte && (state_4.mode == VTX_ADD);
+  assign add_vc_3 = byte_q[3].valid && byte_q[3].vc_byte && (state_q[3].mode == VTX_ADD);
+  assign index_3  = byte_q[3].index;
 
-  assign vt_ca.req = add_vc_4 && ((byte_4.index == '0) || (byte_4.index == k4_index));
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      vt_ca.req  <= 1'b0;
+      vt_ca.take <= 1'b0;
+    end else begin
+      vt_ca.req  <= add_vc_3 && ((index_3 == '0) || (index_3 == k4_index));
+      vt_ca.take <= add_vc_3 && (index_3 == '0);
+    end
+  end
+
+  assign byte_4   = byte_q[4];
+  assign state_4  = state_q[4];
+  assign add_vc_4 = byte_4.valid && byte_4.vc_byte && (state_4.mode == VTX_ADD);
   assign vt_ca.vt = byte_4.vt;
-  assign vt_ca.take = add_vc_4 && (byte_4.index == '0);
 
   // Read the prefetched J2 byte of both multiframe parities
   byte_t j2_even;
