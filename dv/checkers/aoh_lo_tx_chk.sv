@@ -4,21 +4,29 @@ module aoh_lo_tx_chk
   import aoh_pkg::*;
   import aoh_lo_pkg::*;
 (
-    input logic             clk,
-    input logic             rst_n,
-    input logic             sweep_busy,
-    input logic             state_re,
-    input vt_t              state_raddr,
-    input logic             write_6,
-    input vt_t              vt_6,
-    input logic             fetch_req,
-    input logic             fetch_we,
-    input logic             ca_req,
-    input logic             ca_take,
-    input logic [LANES-1:0] req_own,
-    input logic [LANES-1:0] req_spe,
-    input logic [LANES-1:0] req_v5,
-    input logic [LANES-1:0] own
+    input logic              clk,
+    input logic              rst_n,
+    input logic              sweep_busy,
+    input logic              state_re,
+    input vt_t               state_raddr,
+    input logic              write_6,
+    input vt_t               vt_6,
+    input logic              fetch_req,
+    input logic              fetch_we,
+    input logic              ca_req,
+    input logic              ca_take,
+    input logic  [LANES-1:0] req_own,
+    input logic  [LANES-1:0] req_spe,
+    input logic  [LANES-1:0] req_v5,
+    input logic  [LANES-1:0] own,
+    input lane_t             lane,
+    input logic              valid_1,
+    input logic              own_1,
+    input logic              spe_1,
+    input logic              v5_1,
+    input logic              vc_4,
+    input voff_t             index_4,
+    input voff_t             k4_index
 );
 
   localparam int WINDOW = 7;
@@ -75,6 +83,29 @@ module aoh_lo_tx_chk
   assert property (@(posedge clk) disable iff (!rst_n) sweep_busy |-> req_own == '0)
   else $error("lo_tx: lane owned during the sweep");
 
+
+  // The registered requests equal the decode of stage 1 and stage 4, except
+  // in the cycle after the lane or the mapping changes
+  logic [LANES-1:0] lane_bit;
+  logic             take_1;
+
+  assign lane_bit = LANES'(1) << lane;
+  assign take_1   = valid_1 && own_1;
+
+  a_req_decode :
+  assert property (@(posedge clk) disable iff (!rst_n) $stable(
+      lane
+  ) |-> (req_own == (lane_bit & {LANES{take_1}})) &&
+      (req_spe == (lane_bit & {LANES{take_1 && spe_1}})) &&
+      (req_v5 == (lane_bit & {LANES{take_1 && v5_1}})))
+  else $error("lo_tx: add request differs from the decode of stage 1");
+  a_ca_decode :
+  assert property (@(posedge clk) disable iff (!rst_n) $stable(
+      k4_index
+  ) |-> (ca_req == (vc_4 && ((index_4 == '0) || (index_4 == k4_index)))) &&
+      (ca_take == (vc_4 && (index_4 == '0))))
+  else $error("lo_tx: vt_ca request differs from the decode of stage 4");
+
 endmodule
 
 bind aoh_lo_tx aoh_lo_tx_chk u_lo_tx_chk (
@@ -92,5 +123,13 @@ bind aoh_lo_tx aoh_lo_tx_chk u_lo_tx_chk (
     .req_own    (add.req_own),
     .req_spe    (add.req_spe),
     .req_v5     (add.req_v5),
-    .own        (add.own)
+    .own        (add.own),
+    .lane       (sel.lane),
+    .valid_1    (byte_1.valid),
+    .own_1      (byte_1.own),
+    .spe_1      (byte_1.spe),
+    .v5_1       (byte_1.v5),
+    .vc_4       (add_vc_4),
+    .index_4    (byte_4.index),
+    .k4_index   (k4_index)
 );
