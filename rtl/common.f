@@ -2,6 +2,7 @@ rtl/aoh_pkg.sv
 rtl/if/aoh_cfg_if.sv
 rtl/if/aoh_rx_stream_if.sv
 rtl/if/aoh_tx_stream_if.sv
+rtl/if/aoh_ndf_if.sv
 rtl/if/aoh_ptr_evt_if.sv
 rtl/if/aoh_poh_evt_if.sv
 rtl/if/aoh_reg_if.sv

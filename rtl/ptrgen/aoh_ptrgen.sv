@@ -10,6 +10,7 @@ module aoh_ptrgen
           aoh_reg_if.slave     regs,
           aoh_es_rd_if.gen     es,
           aoh_tx_ca_if.ais_snk ca,
+          aoh_ndf_if.snk       hold,
           aoh_tx_stream_if.src out
 );
 
@@ -44,6 +45,8 @@ module aoh_ptrgen
   logic      [     LANES-1:0]       request_zero;
   logic      [     LANES-1:0]       request_own;
   round_t    [     LANES-1:0]       request_round;
+  logic      [     LANES-1:0]       hold_slot;
+  round_t                           hold_round;
 
   // Registers
   fill_t                            inc_level;
@@ -196,6 +199,19 @@ module aoh_ptrgen
     end
   end
 
+  // Register the spacing restarts
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hold_slot <= '0;
+    end else begin
+      hold_slot <= hold.slot;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    hold_round <= hold.round;
+  end
+
   // Lanes
   assign spacing = (min_spacing < SPACING_MIN) ? SPACING_MIN : min_spacing;
 
@@ -230,6 +246,8 @@ module aoh_ptrgen
         .request_zero  (request_zero[l]),
         .request_own   (request_own[l]),
         .request_round (request_round[l]),
+        .hold          (hold_slot[l]),
+        .hold_round    (hold_round),
         .row3          (pos3.row),
         .col3          (pos3.col),
         .round3        (pos3.round),

@@ -44,6 +44,10 @@ module aoh_ptrgen_lane
     input logic   request_own,
     input round_t request_round,
 
+    // Spacing restart after an NDF of an output head fed by the slot
+    input logic   hold,
+    input round_t hold_round,
+
     // Stage 3: output bytes
     input row_t      row3,
     input col_t      col3,
@@ -358,6 +362,12 @@ module aoh_ptrgen_lane
         end else if (recenter_request[round3]) begin
           delta[round3] <= center_delta;
         end
+      end
+
+      // Restart the spacing after a repaired NDF
+      // This write comes last, so it wins over the decision of the same round.
+      if (hold) begin
+        spacing_count[hold_round] <= '0;
       end
 
       // Take recentering requests

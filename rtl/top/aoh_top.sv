@@ -100,6 +100,8 @@ module aoh_top
   aoh_es_rd_if es_rd ();
   aoh_tx_stream_if t_gen ();
   aoh_tx_stream_if t_xc ();
+  aoh_ndf_if repaired_ndf ();
+  aoh_ndf_if spacing_hold ();
   aoh_tx_ca_if tx_ca ();
   aoh_sfsd_if sfsd ();
   aoh_h4_if h4 ();
@@ -305,6 +307,7 @@ module aoh_top
       .regs (reg_ptrgen),
       .es   (es_rd),
       .ca   (tx_ca),
+      .hold (spacing_hold),
       .out  (t_gen)
   );
 
@@ -317,14 +320,18 @@ module aoh_top
       .regs (reg_xc),
       .ca   (tx_ca),
       .in   (t_gen),
-      .out  (t_xc)
+      .out  (t_xc),
+      .ndf  (repaired_ndf),
+      .hold (spacing_hold)
   );
 `else
   aoh_xc_bypass u_xc (
       .clk  (tx_clk),
       .rst_n(tx_rst_n),
       .in   (t_gen),
-      .out  (t_xc)
+      .out  (t_xc),
+      .ndf  (repaired_ndf),
+      .hold (spacing_hold)
   );
   aoh_reg_absent u_xc_absent (.regs(reg_xc));
 `endif
@@ -339,6 +346,7 @@ module aoh_top
       .in         (t_xc),
       .ca         (tx_ca),
       .lo         (lo_add),
+      .ndf        (repaired_ndf),
       .line_data  (tx_data),
       .add_req_spe(add_req_spe),
       .add_req_j1 (add_req_j1),

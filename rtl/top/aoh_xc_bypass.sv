@@ -4,7 +4,9 @@ module aoh_xc_bypass (
     input logic                clk,
     input logic                rst_n,
           aoh_tx_stream_if.snk in,
-          aoh_tx_stream_if.src out
+          aoh_tx_stream_if.src out,
+          aoh_ndf_if.snk       ndf,
+          aoh_ndf_if.src       hold
 );
 
   always_ff @(posedge clk) begin
@@ -26,6 +28,19 @@ module aoh_xc_bypass (
   always_ff @(posedge clk) begin
     out.data <= in.data;
     out.mark <= in.mark;
+  end
+
+  // Restart the spacing of the same slot, which feeds the output head
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hold.slot <= '0;
+    end else begin
+      hold.slot <= ndf.slot;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    hold.round <= ndf.round;
   end
 
 endmodule

@@ -13,6 +13,8 @@ module aoh_txoh_path
     input  logic       [LANES-1:0]                    in_mark,
     input  qtime_t                                    in_tt,
     input  logic       [LANES-1:0]                    in_src_change,
+    output logic       [LANES-1:0]                    ndf_heads,
+    output round_t                                    ndf_round,
     input  slot_ca_t   [LANES-1:0][       ROUNDS-1:0] slot_ca,
     output logic       [LANES-1:0]                    rei_p_take,
     output round_t                                    rei_p_round,
@@ -269,6 +271,10 @@ module aoh_txoh_path
   assign in_h1 = (in_tt.row == 4'd3) && (in_tt.col == 7'd0);
   assign in_h2 = (in_tt.row == 4'd3) && (in_tt.col == 7'd1);
 
+  always_ff @(posedge clk) begin
+    ndf_round <= in_tt.round;
+  end
+
   // Find the B3 contribution and the group head lane of every add stage byte
   logic  [LANES-1:0] s2_contrib;
   lane_t [LANES-1:0] s2_head_lane;
@@ -335,6 +341,15 @@ module aoh_txoh_path
     always_ff @(posedge clk) begin
       if (in_h2) begin
         fix_word[in_tt.round] <= in_repaired;
+      end
+    end
+
+    // Report a repaired through head
+    always_ff @(posedge clk) begin
+      if (!rst_n || sweep_busy) begin
+        ndf_heads[l] <= 1'b0;
+      end else begin
+        ndf_heads[l] <= in_h2 && in_fix;
       end
     end
 

@@ -10,7 +10,9 @@ module aoh_xc
           aoh_reg_if.slave     regs,
           aoh_tx_ca_if.sel_snk ca,
           aoh_tx_stream_if.snk in,
-          aoh_tx_stream_if.src out
+          aoh_tx_stream_if.src out,
+          aoh_ndf_if.snk       ndf,
+          aoh_ndf_if.src       hold
 );
 
   // Stage 0 works on the word that entered 42 cycles earlier, the output on the one of 48
@@ -96,6 +98,15 @@ module aoh_xc
   logic      [     LANES-1:0]             change4;
   logic      [     LANES-1:0]             change5;
   xc_cell_t  [     LANES-1:0]             cell5;
+
+  // Repaired NDF of output heads and their sources
+  logic      [     LANES-1:0]             ndf_slot;
+  round_t                                 ndf_round;
+  logic      [     LANES-1:0][ROUNDS-1:0] ndf_pending;
+  lane_t                                  scan_lane;
+  logic                                   scan_take2;
+  logic                                   scan_hit3;
+  slot_t                                  scan_source3;
 
   // Registers
   logic                                   revertive;
@@ -344,6 +355,71 @@ module aoh_xc
     for (int l = 0; l < LANES; l++) begin
       out.data[l] <= (rst_n && live) ? cell5[l].data : '0;
     end
+  end
+
+  // Register the repaired NDF of the transmit overhead unit
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ndf_slot <= '0;
+    end else begin
+      ndf_slot <= ndf.slot;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    ndf_round <= ndf.round;
+  end
+
+  // Note each repaired NDF until the scan takes it
+  // A new NDF wins over the scan in the same cycle, so none is lost.
+  assign scan_take2 = ready && ndf_pending[scan_lane][round2];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ndf_pending <= '0;
+    end else begin
+      if (scan_take2) begin
+        ndf_pending[scan_lane][round2] <= 1'b0;
+      end
+      for (int l = 0; l < LANES; l++) begin
+        if (ready && ndf_slot[l]) begin
+          ndf_pending[l][ndf_round] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Scan one output lane a column against the row 3 sources of the selector state
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      scan_lane <= '0;
+      scan_hit3 <= 1'b0;
+    end else begin
+      if (round2 == LAST_ROUND) begin
+        scan_lane <= scan_lane + lane_t'(1);
+      end
+      scan_hit3 <= scan_take2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    scan_source3 <= state2[scan_lane].row3_source;
+  end
+
+  // Restart the spacing of the source in the pointer generator
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hold.slot <= '0;
+    end else begin
+      hold.slot <= '0;
+      if (scan_hit3) begin
+        hold.slot[scan_source3[3:0]] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    hold.round <= scan_source3[9:4];
   end
 
   // Decode the open access

@@ -22,6 +22,8 @@ module aoh_xc_formal
     input logic   [LANES-1:0]             in_spe,
     input logic   [LANES-1:0]             in_j1,
     input logic   [LANES-1:0]             in_ais,
+    input logic   [LANES-1:0]             ndf_slot,
+    input round_t                         ndf_round,
     input lane_t                          head_lane_pick,
     input round_t                         head_round_pick
 );
@@ -31,6 +33,8 @@ module aoh_xc_formal
   aoh_tx_ca_if ca ();
   aoh_tx_stream_if in_stream ();
   aoh_tx_stream_if out_stream ();
+  aoh_ndf_if ndf ();
+  aoh_ndf_if hold ();
 
   aoh_xc u_xc (
       .clk  (clk),
@@ -39,7 +43,9 @@ module aoh_xc_formal
       .regs (regs),
       .ca   (ca),
       .in   (in_stream),
-      .out  (out_stream)
+      .out  (out_stream),
+      .ndf  (ndf),
+      .hold (hold)
   );
 
   // Start in reset
@@ -60,6 +66,9 @@ module aoh_xc_formal
   assign regs.we = reg_we;
   assign regs.addr = reg_addr;
   assign regs.wdata = reg_wdata;
+  assign ndf.slot = ndf_slot;
+  assign ndf.round = ndf_round;
+  always_comb assume (ndf_round < round_t'(ROUNDS));
 
   // Issue a register access only while none is open, as the register bridge does
   always_comb if (u_xc.open) assume (!reg_req);
@@ -260,6 +269,40 @@ module aoh_xc_formal
     assert property (@(posedge clk) cycles < 6 || !member_due[l] || u_xc.source4[l] == member_source[l]);
   end
 
+  // Keep every repaired NDF until the scan takes it, and send one source slot at a time
+  lane_t  ndf_lane_pick;
+  round_t ndf_round_pick;
+  logic   entry_before;
+  logic   entry_taken;
+  logic   entry_reset;
+  logic   take_before;
+  logic   take_two_before;
+
+  always_ff @(posedge clk) begin
+    ndf_lane_pick  <= ndf_lane_pick;
+    ndf_round_pick <= ndf_round_pick;
+  end
+  always_comb assume (ndf_round_pick < round_t'(ROUNDS));
+
+  always_ff @(posedge clk) begin
+    entry_before    <= u_xc.ndf_pending[ndf_lane_pick][ndf_round_pick];
+    entry_taken     <= u_xc.scan_take2 && u_xc.scan_lane == ndf_lane_pick &&
+        u_xc.round2 == ndf_round_pick;
+    entry_reset     <= !rst_n;
+    take_before     <= rst_n && u_xc.scan_take2;
+    take_two_before <= take_before;
+  end
+
+  ndf_kept_until_scanned :
+  assert property (@(posedge clk) !started || !entry_before || entry_reset || entry_taken ||
+                   u_xc.ndf_pending[ndf_lane_pick][ndf_round_pick]);
+
+  hold_one_slot :
+  assert property (@(posedge clk) !started || (hold.slot & (hold.slot - 1'b1)) == '0);
+
+  hold_from_scan :
+  assert property (@(posedge clk) cycles < 3 || !rst_n || hold.slot == '0 || take_two_before);
+
   // Show that each property can be reached, from the second cycle after reset on
   logic settled;
   assign settled = cycles >= 2;
@@ -285,5 +328,8 @@ module aoh_xc_formal
 
   cover_member_protect :
   cover property (@(posedge clk) settled && (member_due & member_differs) != '0 && head_select);
+
+  cover_hold :
+  cover property (@(posedge clk) settled && hold.slot != '0);
 
 endmodule

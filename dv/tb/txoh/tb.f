@@ -2,6 +2,7 @@ rtl/aoh_pkg.sv
 rtl/if/aoh_cfg_if.sv
 rtl/if/aoh_reg_if.sv
 rtl/if/aoh_tx_stream_if.sv
+rtl/if/aoh_ndf_if.sv
 rtl/if/aoh_tx_ca_if.sv
 rtl/if/aoh_lo_add_if.sv
 rtl/common/aoh_ram_1p.sv

@@ -33,6 +33,7 @@ module tb_txoh;
   aoh_tx_stream_if in ();
   aoh_tx_ca_if ca ();
   aoh_lo_add_if lo ();
+  aoh_ndf_if ndf ();
 
   // Leave the add bus to the unit
   assign lo.req_own = '0;
@@ -63,6 +64,7 @@ module tb_txoh;
       .in         (in),
       .ca         (ca),
       .lo         (lo),
+      .ndf        (ndf),
       .line_data  (line_data),
       .add_req_spe(add_req_spe),
       .add_req_j1 (add_req_j1),

@@ -44,6 +44,8 @@ module tb_xc;
   aoh_tx_ca_if ca ();
   aoh_tx_stream_if in ();
   aoh_tx_stream_if out ();
+  aoh_ndf_if ndf ();
+  aoh_ndf_if hold ();
 
   aoh_xc dut (
       .clk  (clk),
@@ -52,7 +54,9 @@ module tb_xc;
       .regs (regs),
       .ca   (ca),
       .in   (in),
-      .out  (out)
+      .out  (out),
+      .ndf  (ndf),
+      .hold (hold)
   );
 
   always #1 clk = ~clk;
