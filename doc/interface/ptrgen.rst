@@ -35,6 +35,11 @@ Ports
      - ``ais_snk``
      - AIS consequent action per slot (``ca[lane][round].ais``) and
        ``rx_lost`` per port, from the alarm unit.
+   * - ``hold``
+     - ``snk``
+     - Spacing restarts from the cross-connect. Slot (``l``,
+       ``hold.round``) restarts for every lane ``l`` with ``hold.slot[l]``
+       high (`Spacing after a repaired NDF`_).
    * - ``out``
      - ``src``
      - Transmit stream to the cross-connect.
@@ -146,9 +151,10 @@ is taken.
      - Send the expected offset.
 
 The spacing allows a justification when at least ``MIN_SPACING`` frames have
-passed since the last frame with a justification, an NDF, AIS or a recentering.
-With the default of 3, adjustments can come in frames ``F`` and ``F + 4``. An
-NDF is never held back by the spacing.
+passed since the last frame with a justification, an NDF, AIS, a recentering
+or a spacing restart (`Spacing after a repaired NDF`_). With the default of 3,
+adjustments can come in frames ``F`` and ``F + 4``. An NDF is never held back by
+the spacing.
 
 A mark that moves (step 4) is announced in the frame after the one in which it
 was read, because the frame's H1 has already been sent when the mark is read.
@@ -168,6 +174,34 @@ Every slot polls its store at its H1. The poll carries ``quiet`` when the
 group's H1H2 were all ones in the previous frame, or when the slot's AIS request
 is present four cycles before its H1 byte is on ``out``. Slips while AIS-P is in
 force are thus neither counted nor acted on.
+
+Spacing after a repaired NDF
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The transmit overhead unit sends a head's H1H2 with NDF when the head changes
+source or mode (txoh section, "Pointer repair"). A far end accepts no increment
+or decrement within 3 frames after it accepted a new offset, so the spacing of
+the source slot then restarts as if the source had justified in that frame.
+The rule at the line output is as follows. An output head that is a through slot and sends NDF in
+frame ``F``, whichever unit made the NDF, sends no increment or decrement in
+frames ``F + 1`` to ``F + s``, where ``s`` is ``MIN_SPACING`` (3 or more). The
+first justification can come in frame ``F + s + 1``.
+
+The restart acts on the source slot, so every output head fed by that source is
+held off, including those that sent no NDF. The source slot is the one that the
+output head's active map entry names for row 3 of frame ``F`` (xc section,
+"NDF reports"), which must be the head of its source group. A restart of a
+member slot has no effect. In ``BUILD=noxc`` output slot ``n`` is fed by
+slot ``n``. A justification that the source decided for frame ``F`` itself is
+folded into the NDF pointer by the pointer repair, and other output heads of
+the same source carry it as usual.
+
+Each restart of frame ``F`` is written into the spacing table between row 3,
+column 1 and row 3, column 20 of frame ``F`` (``out.tt`` positions). This is
+after every head decision of frame ``F``, the last of which is made at row 3,
+column 0, round 45, and at least 37,900 cycles before the first decision of
+frame ``F + 1``. If a
+restart and a decision of the same slot fall in one cycle, the restart wins.
 
 Members
 ^^^^^^^
@@ -245,8 +279,8 @@ the next read.
      - ``MIN_SPACING``
      - RW
      - 3
-     - ``[3:0]`` Frames without adjustment between two adjustments. Values
-       below 3 act as 3.
+     - ``[3:0]`` Frames without adjustment between two adjustments, and
+       after an NDF. Values below 3 act as 3.
    * - ``0x1000``
      - ``PJC``
      - RC

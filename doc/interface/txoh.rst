@@ -51,6 +51,9 @@ Ports
    * - ``lo``
      - ``aoh_lo_add_if.oh``
      - Share of the add bus with the low-order processor (lo section)
+   * - ``ndf``
+     - ``aoh_ndf_if.src``
+     - Through heads sent with a repaired NDF (see `Pointer repair`_)
    * - ``add_req_spe``, ``add_req_j1``, ``add_req_v5``, ``add_tag``
      - output
      - Add bus requests
@@ -142,6 +145,15 @@ The repaired H1 is ``1001`` followed by the input SS bits and offset bits 9 and
 8, and H2 is offset bits 7 to 0. No I or D bit is inverted in that frame. An
 all-ones input H1H2 is passed unchanged, and so is the H1H2 of a member. A
 change into AIS-P mode sends all ones and no NDF.
+
+Every through head whose H1H2 is repaired with NDF is reported on ``ndf``, so
+that the pointer generator holds off the justifications of its source for the
+spacing (ptrgen section, "Spacing after a repaired NDF"). ``ndf.slot[l]`` is
+high for one cycle with ``ndf.round`` = ``r`` in the cycle after ``in.tt`` is at
+the head's H2 byte (row 3, column 1, round ``r``). This covers every NDF that
+the repair sends in through mode, after a source change and after a change
+into through mode from any other mode. Heads in add and unequipped modes,
+members and an all-ones H1H2 passed unchanged are not reported.
 
 Add bus
 -------

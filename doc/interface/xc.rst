@@ -8,7 +8,8 @@ including H1, H2, H3 and the ninth bit. Any input slot can feed any number of
 output slots. Each output slot has a working and a protect source, and a group
 can select between them by itself (SNCP in SDH terms, UPSR in SONET terms).
 The unit uses register region 14. When the build leaves it out, output slot
-``n`` carries input slot ``n`` one cycle later and region 14 answers DECERR.
+``n`` carries input slot ``n`` one cycle later, ``hold`` repeats ``ndf`` one
+cycle later and region 14 answers DECERR.
 
 Each of the 16 output lanes holds its own copy of one column of the input (all
 768 slots), written into one of two one-port RAMs while the other is read. The
@@ -47,6 +48,13 @@ Ports
    * - ``out``
      - ``src``
      - Transmit stream to the transmit overhead unit.
+   * - ``ndf``
+     - ``snk``
+     - Output heads sent with a repaired NDF, from the transmit overhead unit
+       (`NDF reports`_).
+   * - ``hold``
+     - ``src``
+     - Source slots whose spacing restarts, to the pointer generator.
 
 Switching
 ^^^^^^^^^
@@ -104,6 +112,32 @@ A switch at output rows 0 to 3 is therefore announced in the same frame, and
 a switch at rows 4 to 8 in the next frame. A switch and a switch back before
 the next row 3 give no NDF, because row 3 carries the same source as in the
 frame before.
+
+NDF reports
+^^^^^^^^^^^
+
+The transmit overhead unit reports on ``ndf`` every output head whose H1H2 it
+sends with a repaired NDF, and the unit passes the report on to the source of
+that head, whose spacing then restarts in the pointer generator (ptrgen section,
+"Spacing after a repaired NDF"). ``ndf.slot[l]`` high with ``ndf.round`` =
+``r`` reports output slot ``16r + l``.
+
+The unit keeps one pending bit per output slot, which a report sets. A scan
+visits one output lane a column, lanes 0 to 15 in turn, and within the column
+the slot of each round as the selector reaches it, so every slot is visited
+once in 768 cycles. At a visit to a pending slot the bit is cleared, and two
+cycles later ``hold`` carries the slot's source: ``hold.slot`` has the bit of
+the source lane set and ``hold.round`` is the source round. At most one bit of
+``hold.slot`` is set in a cycle. A report that arrives in the cycle of the visit
+stays pending for the next visit, so no report is lost.
+
+The source is the one that the selector chose for row 3 of the frame of the
+report, taken from the same state that gives ``src_change``, so swaps and
+selector switches are already in it. That state is rewritten at row 3 of the
+next frame, long after the scan has passed every slot. The pending bits are
+cleared by reset, and reports that arrive before the tables are cleared are
+dropped. A source that feeds several output heads is passed on once for each
+report.
 
 Map banks and swaps
 ^^^^^^^^^^^^^^^^^^^
