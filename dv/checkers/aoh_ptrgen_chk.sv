@@ -14,6 +14,7 @@ module aoh_ptrgen_chk
     input logic   [LANES-1:0] cmd_poll,
     input logic   [LANES-1:0] cmd_center,
     input logic   [LANES-1:0] cmd_adjust,
+    input logic   [LANES-1:0] hold_slot,
     input logic               reg_req,
     input logic               reg_ack,
     input logic               reg_open
@@ -64,6 +65,11 @@ module aoh_ptrgen_chk
   assert property (@(posedge clk) disable iff (!rst_n) commands_many == '0)
   else $error("ptrgen: lanes %b sent more than one command", commands_many);
 
+  // Spacing restarts come after the decisions of a frame and long before those of the next
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hold_slot != '0 |-> tt.row == 4'd3 && tt.col >= 7'd1 && tt.col < 7'd20)
+  else $error("ptrgen: spacing restart outside row 3, columns 1 to 19");
+
   // Register handshake
   assert property (@(posedge clk) disable iff (!rst_n) reg_ack |-> reg_open || $past(reg_open))
   else $error("ptrgen: register answer without a request");
@@ -94,6 +100,7 @@ bind aoh_ptrgen aoh_ptrgen_chk u_ptrgen_chk (
     .cmd_poll  (es.poll),
     .cmd_center(es.center),
     .cmd_adjust(es.adjust),
+    .hold_slot (hold_slot),
     .reg_req   (regs.req),
     .reg_ack   (regs.ack),
     .reg_open  (pending)

@@ -3,24 +3,29 @@
 module aoh_txoh_chk
   import aoh_pkg::*;
 (
-    input logic                  clk,
-    input logic                  rst_n,
-    input logic                  sweep_busy,
-    input logic                  reg_req,
-    input logic                  reg_ack,
-    input logic                  trace_req,
-    input logic                  trace_ack,
-    input logic [LANES-1:0]      add_req_spe,
-    input logic [LANES-1:0]      add_req_j1,
-    input logic [LANES-1:0]      add_req_v5,
-    input logic [PORTS-1:0]      sdcc_ready,
-    input logic [PORTS-1:0]      ldcc_ready,
-    input logic [PORTS-1:0][2:0] port_status,
-    input logic [PORTS-1:0]      rei_l_take,
-    input logic [LANES-1:0]      rei_p_take,
-    input logic                  trace_clear,
-    input logic                  trace_ram_we,
-    input logic [     31:0]      trace_ram_wdata
+    input logic                                      clk,
+    input logic                                      rst_n,
+    input logic                                      sweep_busy,
+    input logic                                      reg_req,
+    input logic                                      reg_ack,
+    input logic                                      trace_req,
+    input logic                                      trace_ack,
+    input logic       [LANES-1:0]                    add_req_spe,
+    input logic       [LANES-1:0]                    add_req_j1,
+    input logic       [LANES-1:0]                    add_req_v5,
+    input logic       [PORTS-1:0]                    sdcc_ready,
+    input logic       [PORTS-1:0]                    ldcc_ready,
+    input logic       [PORTS-1:0][              2:0] port_status,
+    input logic       [PORTS-1:0]                    rei_l_take,
+    input logic       [LANES-1:0]                    rei_p_take,
+    input logic                                      trace_clear,
+    input logic                                      trace_ram_we,
+    input logic       [     31:0]                    trace_ram_wdata,
+    input qtime_t                                    in_tt,
+    input line_mode_e                                mode,
+    input ctype_e     [LANES-1:0][STS3_PER_LANE-1:0] ctype,
+    input logic       [LANES-1:0]                    ndf_heads,
+    input round_t                                    ndf_round
 );
 
   logic reg_open;
@@ -120,6 +125,27 @@ module aoh_txoh_chk
   a_no_rei_p_in_sweep :
   assert property (@(posedge clk) disable iff (!rst_n) sweep_busy |-> (rei_p_take == '0));
 
+
+  // Repaired NDF reports: heads only, one cycle after their H2 and never in the sweep
+  import aoh_txoh_pkg::is_head;
+
+  logic [LANES-1:0] report_head;
+
+  for (genvar l = 0; l < LANES; l++) begin : g_report
+    assign report_head[l] = is_head(ctype[l][ndf_round[3:0]], lane_t'(l), ndf_round, mode);
+  end
+
+  a_ndf_at_h2 :
+  assert property (@(posedge clk) disable iff (!rst_n) ndf_heads != '0 |-> $past(
+      in_tt.row == 4'd3 && in_tt.col == 7'd1
+  ) && ndf_round == $past(
+      in_tt.round
+  ));
+  a_ndf_heads_only :
+  assert property (@(posedge clk) disable iff (!rst_n) (ndf_heads & ~report_head) == '0);
+  a_no_ndf_in_sweep :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(sweep_busy) |-> ndf_heads == '0);
+
 endmodule
 
 bind aoh_txoh aoh_txoh_chk u_chk (
@@ -140,5 +166,10 @@ bind aoh_txoh aoh_txoh_chk u_chk (
     .rei_p_take     (ca.rei_p_take),
     .trace_clear    (u_trace.clear_active),
     .trace_ram_we   (u_trace.ram_we),
-    .trace_ram_wdata(u_trace.ram_wdata)
+    .trace_ram_wdata(u_trace.ram_wdata),
+    .in_tt          (in.tt),
+    .mode           (cfg.mode),
+    .ctype          (cfg.ctype),
+    .ndf_heads      (ndf.slot),
+    .ndf_round      (ndf.round)
 );

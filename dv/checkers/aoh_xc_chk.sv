@@ -36,7 +36,12 @@ module aoh_xc_chk
     input ctype_e     [LANES-1:0][STS3_PER_LANE-1:0] ctype,
     input logic       [LANES-1:0][       ROUNDS-1:0] selected,
     input xc_entry_t  [LANES-1:0]                    active_entry3,
-    input slot_t      [LANES-1:0]                    source4
+    input slot_t      [LANES-1:0]                    source4,
+    input logic       [LANES-1:0]                    ndf_slot,
+    input round_t                                    ndf_round,
+    input logic       [LANES-1:0]                    hold_slot,
+    input logic                                      scan_take,
+    input logic                                      source_update
 );
 
   // Output timing
@@ -202,6 +207,23 @@ module aoh_xc_chk
     else $error("xc: lane %0d does not follow the selection of its head", l);
   end
 
+  // NDF reports and spacing restarts
+  assert property (@(posedge clk) disable iff (!rst_n) ndf_slot != '0 |-> $past(
+      out_tt.row == 4'd3 && out_tt.col == 7'd1
+  ) && ndf_round == $past(
+      out_tt.round
+  ))
+  else $error("xc: NDF report away from the H2 of its output slot");
+
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(hold_slot))
+  else $error("xc: more than one spacing restart in a cycle");
+
+  assert property (@(posedge clk) disable iff (!rst_n) hold_slot != '0 |-> $past(scan_take, 2))
+  else $error("xc: spacing restart without a scanned report");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !(scan_take && source_update))
+  else $error("xc: report scanned while its row 3 source is rewritten");
+
   // Register handshake
   assert property (@(posedge clk) disable iff (!rst_n) reg_ack |-> $past(reg_open))
   else $error("xc: register answer without a request");
@@ -253,5 +275,10 @@ bind aoh_xc aoh_xc_chk u_xc_chk (
     .ctype        (cfg.ctype),
     .selected     (selected),
     .active_entry3(active_entry3),
-    .source4      (source4)
+    .source4      (source4),
+    .ndf_slot     (ndf.slot),
+    .ndf_round    (ndf.round),
+    .hold_slot    (hold.slot),
+    .scan_take    (scan_take2),
+    .source_update(update2 && pointer_row2)
 );

@@ -1112,6 +1112,74 @@ task automatic test_move_write();
   end
 endtask
 
+// Swap in a map that exchanges lanes of equal groups, with far-end increments after the swap
+function automatic int partner_lane(input int lane);
+  case (lane)
+    0: return 12;
+    12: return 0;
+    1: return 14;
+    14: return 1;
+    2: return 15;
+    15: return 2;
+    3: return 8;
+    8: return 3;
+    9: return 10;
+    10: return 9;
+    11: return 13;
+    13: return 11;
+    default: return lane;
+  endcase
+endfunction
+
+task automatic test_swap_spacing();
+  logic [31:0] value;
+  int          swap_frame;
+  int          moved_heads;
+  start(3);
+  checks_on();
+
+  // Write the standby bank
+  $display("%0t: writing the standby map", $time);
+  moved_heads = 0;
+  for (int slot = 0; slot < SLOTS; slot++) begin
+    int source;
+    source = 16 * (slot / 16) + partner_lane(slot % 16);
+    xc_access(1'b1, 'h1000 + 4 * slot, {6'd0, 10'(source), 6'd0, 10'(source)}, value);
+    if (source != slot && is_head(slot % 16, slot / 16)) moved_heads++;
+  end
+
+  // Request the swap in the middle of a frame, so it takes effect at the next frame start
+  wait_frames(2);
+  wait_position(5, 0, 0);
+  xc_access(1'b1, 'h000C, 32'd1, value);
+  swap_frame = out_frame + 1;
+  out_monitor_reset();
+  $display("%0t: swap requested, %0d output heads change source in output frame %0d", $time,
+           moved_heads, swap_frame);
+
+  // Lower every source's fill once the output heads have sent the NDF
+  while (out_frame < swap_frame) @(posedge tx_clk);
+  wait_position(5, 0, 0);
+  for (int l = 0; l < LANES; l++) begin
+    for (int r = 0; r < ROUNDS; r++) begin
+      if (is_head(l, r)) rx_just[l][r] = 1;
+    end
+  end
+  $display("%0t: far-end increments on every head", $time);
+  wait_frames(8);
+  check_clean("swap");
+  $display("%0t: %0d output NDFs, %0d output justifications, %0d of them from %0d frames after the NDF on",
+           $time, out_ndfs, out_justs, out_late_justs, spacing + 1);
+  if (out_ndfs < moved_heads) begin
+    $error("only %0d NDFs for %0d moved heads", out_ndfs, moved_heads);
+    errors++;
+  end
+  if (out_late_justs == 0) begin
+    $error("no output head justified after its NDF");
+    errors++;
+  end
+endtask
+
 task automatic run_test(input string name);
   case (name)
     "smoke", "ppm", "map768": test_traffic();
@@ -1130,6 +1198,7 @@ task automatic run_test(input string name);
     "member_silent": test_member_silent();
     "rx_reset_late": test_rx_reset_late();
     "move_write": test_move_write();
+    "swap_spacing": test_swap_spacing();
     default: begin
       $error("unknown test %s", name);
       errors++;

@@ -28,6 +28,13 @@ module tb_esgen;
   aoh_es_rd_if es_rd ();
   aoh_tx_ca_if ca ();
   aoh_tx_stream_if tx ();
+  aoh_tx_stream_if tx_xc ();
+  aoh_reg_if reg_xc ();
+  aoh_reg_if reg_txoh ();
+  aoh_reg_if reg_trace ();
+  aoh_lo_add_if lo_add ();
+  aoh_ndf_if repaired_ndf ();
+  aoh_ndf_if spacing_hold ();
 
   aoh_rst_xing u_rst_xing (
       .clk_a        (rx_clk),
@@ -58,8 +65,68 @@ module tb_esgen;
       .regs (reg_gen),
       .es   (es_rd),
       .ca   (ca),
+      .hold (spacing_hold),
       .out  (tx)
   );
+
+  // Cross-connect and transmit overhead behind the pointer generator
+  logic [LANES*8-1:0] line_data;
+  logic [  LANES-1:0] add_req_spe;
+  logic [  LANES-1:0] add_req_j1;
+  logic [  LANES-1:0] add_req_v5;
+  logic [QTIME_W-1:0] add_tag;
+  logic [  PORTS-1:0] sdcc_ready;
+  logic [  PORTS-1:0] ldcc_ready;
+
+  aoh_xc u_xc (
+      .clk  (tx_clk),
+      .rst_n(tx_rst_n),
+      .cfg  (cfg_tx),
+      .regs (reg_xc),
+      .ca   (ca),
+      .in   (tx),
+      .out  (tx_xc),
+      .ndf  (repaired_ndf),
+      .hold (spacing_hold)
+  );
+
+  aoh_txoh u_txoh (
+      .clk        (tx_clk),
+      .rst_n      (tx_rst_n),
+      .cfg        (cfg_tx),
+      .regs       (reg_txoh),
+      .trace      (reg_trace),
+      .in         (tx_xc),
+      .ca         (ca),
+      .lo         (lo_add),
+      .ndf        (repaired_ndf),
+      .line_data  (line_data),
+      .add_req_spe(add_req_spe),
+      .add_req_j1 (add_req_j1),
+      .add_req_v5 (add_req_v5),
+      .add_tag    (add_tag),
+      .add_data   ('0),
+      .sdcc_data  ('0),
+      .sdcc_valid ('0),
+      .sdcc_ready (sdcc_ready),
+      .ldcc_data  ('0),
+      .ldcc_valid ('0),
+      .ldcc_ready (ldcc_ready)
+  );
+
+  assign lo_add.req_own = '0;
+  assign lo_add.req_spe = '0;
+  assign lo_add.req_v5 = '0;
+  assign lo_add.own = '0;
+  assign lo_add.data = '0;
+  assign reg_txoh.req = 1'b0;
+  assign reg_txoh.we = 1'b0;
+  assign reg_txoh.addr = '0;
+  assign reg_txoh.wdata = '0;
+  assign reg_trace.req = 1'b0;
+  assign reg_trace.we = 1'b0;
+  assign reg_trace.addr = '0;
+  assign reg_trace.wdata = '0;
 
   // Test selection
   string       test_name;
@@ -124,6 +191,19 @@ module tb_esgen;
   int          spacing_errors;
   int          ais_bytes;
   int          ais_h1h2;
+
+  // Output head monitor behind the transmit overhead unit
+  int          out_frame;
+  int          out_h1         [   LANES] [ROUNDS];
+  int          out_ptr        [   LANES] [ROUNDS];
+  bit          out_ptr_ok     [   LANES] [ROUNDS];
+  int          out_since      [   LANES] [ROUNDS];
+  bit          out_after_ndf  [   LANES] [ROUNDS];
+  int          out_ndf_frame  [   LANES] [ROUNDS];
+  int          out_ndfs;
+  int          out_justs;
+  int          out_late_justs;
+  int          out_close;
 
   // Justification model per head
   bit          model_on       [   LANES] [ROUNDS];
@@ -662,6 +742,124 @@ module tb_esgen;
     end
   end
 
+  // Follow the pointer of every output head at the add stage of the transmit overhead unit
+  task automatic out_monitor_reset();
+    for (int l = 0; l < LANES; l++) begin
+      for (int r = 0; r < ROUNDS; r++) begin
+        out_ptr_ok[l][r]    = 1'b0;
+        out_since[l][r]     = 100;
+        out_after_ndf[l][r] = 1'b0;
+        out_ndf_frame[l][r] = -100;
+      end
+    end
+    out_ndfs       = 0;
+    out_justs      = 0;
+    out_late_justs = 0;
+    out_close      = 0;
+  endtask
+
+  task automatic out_head_pointer(input int lane, input int round, input int h2);
+    int  h1;
+    int  value;
+    bit  inc;
+    bit  dec;
+    h1    = out_h1[lane][round];
+    value = ((h1 & 3) << 8) | h2;
+    inc   = 1'b0;
+    dec   = 1'b0;
+    if (h1 == 8'hFF && h2 == 8'hFF) begin
+      out_ptr_ok[lane][round] = 1'b0;
+      return;
+    end
+    if ((h1 >> 4) == 4'b1001) begin
+      out_ndfs++;
+      out_since[lane][round]     = 0;
+      out_after_ndf[lane][round] = 1'b1;
+      out_ndf_frame[lane][round] = out_frame;
+      out_ptr[lane][round]       = value;
+      out_ptr_ok[lane][round]    = 1'b1;
+      return;
+    end
+    if ((h1 >> 4) != 4'b0110) begin
+      out_ptr_ok[lane][round] = 1'b0;
+      return;
+    end
+    if (out_ptr_ok[lane][round] && value == (out_ptr[lane][round] ^ 10'h2AA)) begin
+      inc = 1'b1;
+    end else if (out_ptr_ok[lane][round] && value == (out_ptr[lane][round] ^ 10'h155)) begin
+      dec = 1'b1;
+    end
+    if (inc || dec) begin
+      out_justs++;
+      if (out_after_ndf[lane][round] && out_since[lane][round] < spacing) begin
+        out_close++;
+        $display("%0t: output slot %0d: %s in output frame %0d, %0d frames after an NDF",
+                 $time, slot_of(lane, round), inc ? "increment" : "decrement", out_frame,
+                 out_since[lane][round] + 1);
+      end else if (out_frame - out_ndf_frame[lane][round] <= spacing + 3) begin
+        out_late_justs++;
+      end
+      out_since[lane][round]     = 0;
+      out_after_ndf[lane][round] = 1'b0;
+      out_ptr[lane][round]       = inc ? wrap(out_ptr[lane][round] + 1) : wrap(out_ptr[lane][round] - 1);
+    end else begin
+      out_since[lane][round]++;
+      if (!out_ptr_ok[lane][round] || value != out_ptr[lane][round]) begin
+        out_ptr[lane][round] = value;
+      end
+      out_ptr_ok[lane][round] = 1'b1;
+    end
+  endtask
+
+  always @(posedge tx_clk) begin
+    if (tx_rst_n) begin
+      qtime_t pos;
+      pos = u_txoh.u_path.pay_tt;
+      if (pos.fs) begin
+        out_frame++;
+      end
+      for (int lane = 0; lane < LANES; lane++) begin
+        int round;
+        round = int'(pos.round);
+        if (pos.row == 4'd3 && pos.col == 7'd0) begin
+          out_h1[lane][round] = int'(u_txoh.u_path.pay_data[lane]);
+        end
+        if (pos.row == 4'd3 && pos.col == 7'd1 && is_head(lane, round)) begin
+          out_head_pointer(lane, round, int'(u_txoh.u_path.pay_data[lane]));
+        end
+      end
+    end
+  end
+
+  // Register access of the cross-connect
+  task automatic xc_access(input bit we, input int addr, input logic [31:0] wdata,
+                           output logic [31:0] rdata);
+    int waited;
+    @(posedge tx_clk);
+    reg_xc.req   <= 1'b1;
+    reg_xc.we    <= we;
+    reg_xc.addr  <= REG_ADDR_W'(addr);
+    reg_xc.wdata <= wdata;
+    @(posedge tx_clk);
+    reg_xc.req <= 1'b0;
+    waited = 0;
+    while (!reg_xc.ack) begin
+      @(posedge tx_clk);
+      waited++;
+      if (waited > 64) begin
+        $error("cross-connect access to 0x%04h not answered", addr);
+        errors++;
+        rdata = '0;
+        return;
+      end
+    end
+    rdata = reg_xc.rdata;
+    if (reg_xc.err) begin
+      $error("cross-connect access to 0x%04h answered with an error", addr);
+      errors++;
+    end
+  endtask
+
   // Register access
   task automatic reg_access(input bit gen, input bit we, input int addr, input logic [31:0] wdata,
                             output logic [31:0] rdata);
@@ -755,6 +953,10 @@ module tb_esgen;
     reg_gen.addr = '0;
     reg_es.wdata = '0;
     reg_gen.wdata = '0;
+    reg_xc.req = 1'b0;
+    reg_xc.we = 1'b0;
+    reg_xc.addr = '0;
+    reg_xc.wdata = '0;
     cfg_tx.mode = map_768 ? LINE_1X768 : LINE_4X192;
     cfg_tx.std = '0;
     cfg_tx.vote_8of10 = '0;
@@ -766,6 +968,12 @@ module tb_esgen;
       end
     end
     ca.rx_lost = '0;
+    ca.rdi_l = '0;
+    ca.pass = '0;
+    ca.rei_p_count = '0;
+    ca.rei_l_count = '0;
+    ca.sel_sf = '0;
+    ca.sel_sd = '0;
     rx_silent  = '{default: 1'b0};
     check_on   = 1'b0;
     tx_frame   = 0;
@@ -774,6 +982,8 @@ module tb_esgen;
     rx_reset_model();
     monitor_reset();
     monitor_clear_counts();
+    out_monitor_reset();
+    out_frame = 0;
     repeat (10) @(posedge tx_clk);
     rx_rst_n = 1'b1;
     @(posedge tx_clk);
@@ -796,11 +1006,11 @@ module tb_esgen;
     logic [31:0] slips;
     reg_access(1'b0, 1'b0, 'h0000, '0, slips);
     $display(
-        "%0t: %s: %0d slips, %0d sequence breaks, %0d skewed bytes, %0d pointer errors, %0d spacing errors, %0d SPE length errors, %0d mark count errors",
+        "%0t: %s: %0d slips, %0d sequence breaks, %0d skewed bytes, %0d pointer errors, %0d spacing errors, %0d SPE length errors, %0d mark count errors, %0d output justifications within the spacing after an NDF",
         $time, what, slips, seq_breaks, skew_errors, ptr_errors, spacing_errors, length_errors,
-        mark_count_errors);
+        mark_count_errors, out_close);
     if (slips !== 0 || seq_breaks != 0 || skew_errors != 0 || ptr_errors != 0 || spacing_errors != 0 ||
-        length_errors != 0 || mark_count_errors != 0) begin
+        length_errors != 0 || mark_count_errors != 0 || out_close != 0) begin
       $error("%s: traffic not clean", what);
       errors++;
     end

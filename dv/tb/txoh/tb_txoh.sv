@@ -169,6 +169,9 @@ module tb_txoh;
   int add_bytes_checked = 0;
   int poh_checked = 0;
   int ndf_seen = 0;
+  bit ndf_reported[NSLOT];
+  int ndf_reports = 0;
+  int ndf_checked = 0;
   int j1_checked = 0;
 
   // Add bus
@@ -682,11 +685,21 @@ module tb_txoh;
                 int np;
                 np  = src_new_ptr[s];
                 exp = (p.col == 0) ? {4'b1001, 2'b10, 2'(np >> 8)} : byte'(np);
-                if (p.col == 1) ndf_seen++;
+                if (p.col == 1) begin
+                  ndf_seen++;
+                  ndf_checked++;
+                  if (!ndf_reported[s]) fail($sformatf("slot %0d: repaired NDF not reported", s));
+                end
+              end else if (p.row == 3 && p.col == 1 && ndf_reported[s]) begin
+                fail($sformatf("slot %0d: report without a repaired NDF", s));
               end
               expect_byte($sformatf("through r%0d c%0d", p.row, p.col), s, plain[l], exp);
             end
-            M_AIS: expect_byte("AIS-P", s, plain[l], 8'hFF);
+            M_AIS: begin
+              expect_byte("AIS-P", s, plain[l], 8'hFF);
+              if (p.row == 3 && p.col == 1 && ndf_reported[s])
+                fail($sformatf("slot %0d: report in AIS-P mode", s));
+            end
             default: begin
               byte unsigned exp;
               bit check;
@@ -699,6 +712,8 @@ module tb_txoh;
                 else if (p.col == 1) exp = is_head(s) ? byte'(act_ptr[s]) : 8'hFF;
                 else exp = 0;
                 if (p.col == 1 && act_changed[s] && is_head(s)) ndf_seen++;
+                if (p.col == 1 && ndf_reported[s])
+                  fail($sformatf("slot %0d: report in add or unequipped mode", s));
               end else if (mode == M_UNEQ) begin
                 exp = 0;
               end else if (is_head(s) && d == 0) begin
@@ -750,7 +765,22 @@ module tb_txoh;
           end
         end
 
+        if (p.row == 3 && p.col == 1) ndf_reported[s] = 1'b0;
         if (!section) b2_acc[s] ^= plain[l];
+      end
+    end
+  endtask
+
+  // Note the NDF reports of each frame, which come about 50 cycles before the H2 on the line
+  task automatic note_reports();
+    if (!rst_n) begin
+      foreach (ndf_reported[s]) ndf_reported[s] = 1'b0;
+      return;
+    end
+    for (int l = 0; l < LANES; l++) begin
+      if (ndf.slot[l]) begin
+        ndf_reported[16*int'(ndf.round)+l] = 1'b1;
+        ndf_reports++;
       end
     end
   endtask
@@ -760,6 +790,7 @@ module tb_txoh;
     cycle++;
     watchdog++;
     receive();
+    note_reports();
     add_bus();
     answer_rei();
     drive_dcc();
@@ -1070,7 +1101,9 @@ module tb_txoh;
     $display("[%0d] changed %0d groups", cycle, changed);
     run_frames(3);
     if (ndf_seen == 0) fail("no NDF pointer was checked");
-    $display("[%0d] %0d NDF pointers checked", cycle, ndf_seen);
+    $display("[%0d] %0d NDF pointers checked, %0d reports, %0d repaired NDFs matched with them",
+             cycle, ndf_seen, ndf_reports, ndf_checked);
+    if (ndf_checked == 0) fail("no repaired NDF was matched with its report");
   endtask
 
   task automatic test_rei();

@@ -26,6 +26,7 @@ module tb_xc;
   localparam int R_SWAP_COUNT = 'h0010;
   localparam int R_COPY = 'h0014;
   localparam longint COPY_LIMIT = 100;
+  localparam longint RESTART_LIMIT = 830;
   localparam int R_STANDBY = 'h1000;
   localparam int R_ACTIVE = 'h2000;
   localparam int R_SELECT = 'h3000;
@@ -758,6 +759,70 @@ module tb_xc;
     end
   end
 
+  // NDF reports of the transmit overhead unit, one cycle after the H2 of the output head, and
+  // the spacing restarts that each report must give for the head's row 3 source
+  bit ndf_on = 1'b0;
+  int ndf_share = 4;
+  logic [LANES-1:0] ndf_next = '0;
+  round_t ndf_next_round = '0;
+  longint restart_wait[NSLOT][$];
+  int ndf_reports = 0;
+  int restarts_seen = 0;
+  longint restart_worst = 0;
+
+  always @(negedge clk) begin
+    ndf.slot = ndf_next;
+    ndf.round = ndf_next_round;
+    ndf_next = '0;
+    ndf_next_round = out.tt.round;
+    if (in_reset) begin
+      foreach (restart_wait[s]) restart_wait[s].delete();
+    end else begin
+      // Report a share of the heads at their H2
+      if (ndf_on && out.tt.row == 4'd3 && out.tt.col == 7'd1) begin
+        for (int l = 0; l < LANES; l++) begin
+          int s;
+          s = 16 * int'(out.tt.round) + l;
+          if (head_of_slot[s] == s && $urandom_range(ndf_share - 1) == 0) begin
+            ndf_next[l] = 1'b1;
+            restart_wait[row3_src[s]].push_back(cycle);
+            ndf_reports++;
+          end
+        end
+      end
+
+      // Match every restart with a report of its source
+      for (int l = 0; l < LANES; l++) begin
+        if (hold.slot[l]) begin
+          int source;
+          longint latency;
+          source = 16 * int'(hold.round) + l;
+          checks++;
+          restarts_seen++;
+          if (restart_wait[source].size() == 0) begin
+            fail($sformatf("spacing restart of slot %0d without a report", source));
+          end else begin
+            latency = cycle - restart_wait[source].pop_front();
+            if (latency > restart_worst) restart_worst = latency;
+            if (latency > RESTART_LIMIT)
+              fail($sformatf("spacing restart of slot %0d %0d cycles after its report", source,
+                             latency));
+          end
+        end
+      end
+    end
+  end
+
+  task automatic check_restarts_done();
+    int left;
+    left = 0;
+    foreach (restart_wait[s]) left += restart_wait[s].size();
+    checks++;
+    $display("ndf_scan: %0d reports, %0d restarts, %0d without a restart, worst %0d cycles",
+             ndf_reports, restarts_seen, left, restart_worst);
+    if (left != 0) fail($sformatf("%0d reports gave no spacing restart", left));
+  endtask
+
   // Reset in mid-traffic
   task automatic pulse_reset(int n);
     @(negedge clk);
@@ -1331,6 +1396,54 @@ module tb_xc;
     check_selectors(12);
   endtask
 
+  // NDF reports under swaps, selector switches, multicast and a reset in mid-frame
+  task automatic test_ndf_scan();
+    int shared;
+    $display("ndf_scan: random map, reports for a quarter of the heads in every frame");
+    write_group_map(-1, 1'b0);
+    shared = 0;
+    for (int h = 0; h < NSLOT && shared < 8; h++) begin
+      if (head_of_slot[h] == h && members[h].size() == 1 && h != 0) begin
+        write_entry(h, 0, bank_p[1-act_bank][h], bank_m[1-act_bank][h]);
+        shared++;
+      end
+    end
+    $display("ndf_scan: %0d heads also fed by slot 0", shared);
+    request_swap();
+    wait_swap_done();
+    ndf_on = 1'b1;
+    fork
+      sf_events(2000, 12000);
+    join_none
+    wait_out_frames(3);
+
+    $display("ndf_scan: swap while reports arrive");
+    write_group_map(-1, 1'b0);
+    wait_mid_frame();
+    request_swap();
+    wait_swap_done();
+    wait_out_frames(2);
+
+    $display("ndf_scan: every head reported in one frame");
+    ndf_share = 1;
+    wait_out_frames(1);
+    ndf_share = 4;
+    wait_out_frames(1);
+
+    $display("ndf_scan: reset in row 3 with reports pending");
+    wait_out_position(3, 6);
+    stop_events = 1'b1;
+    for (int s = 0; s < NSLOT; s++) sf_drv[s] = 1'b0;
+    for (int s = 0; s < NSLOT; s++) sd_drv[s] = 1'b0;
+    for (int p = 0; p < PORTS; p++) lost_drv[p] = 1'b0;
+    pulse_reset($urandom_range(30, 1));
+    wait_out_frames(3);
+    ndf_on = 1'b0;
+    wait_cycles(int'(RESTART_LIMIT));
+    check_restarts_done();
+    if (ndf_reports == 0 || restarts_seen == 0) fail("no reports made");
+  endtask
+
   // Swap heads into SNCP mode on the source they already have
   task automatic test_sncp_entry();
     int heads[4] = '{0, 256, 320, 512};
@@ -1437,6 +1550,8 @@ module tb_xc;
     void'($urandom(seed));
     $display("TEST %s seed %0d mode %s", test_name, seed, line768 ? "1x768" : "4x192");
 
+    ndf.slot = '0;
+    ndf.round = '0;
     regs.req = 1'b0;
     regs.we = 1'b0;
     regs.addr = '0;
@@ -1484,6 +1599,7 @@ module tb_xc;
       "late_snapshot": test_late_snapshot();
       "holdoff_rows": test_holdoff_rows();
       "src_change": test_src_change();
+      "ndf_scan": test_ndf_scan();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
