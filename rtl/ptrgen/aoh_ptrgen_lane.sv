@@ -365,7 +365,7 @@ module aoh_ptrgen_lane
       end
 
       // Restart the spacing after a repaired NDF
-      // This write comes last, so it wins over the decision of the same round.
+      // It comes after the decision write and overrides it in the same round.
       if (hold) begin
         spacing_count[hold_round] <= '0;
       end

@@ -271,6 +271,7 @@ module aoh_txoh_path
   assign in_h1 = (in_tt.row == 4'd3) && (in_tt.col == 7'd0);
   assign in_h2 = (in_tt.row == 4'd3) && (in_tt.col == 7'd1);
 
+  // Name the round of the NDF reports
   always_ff @(posedge clk) begin
     ndf_round <= in_tt.round;
   end

@@ -370,15 +370,15 @@ module aoh_xc
     ndf_round <= ndf.round;
   end
 
-  // Note each repaired NDF until the scan takes it
-  // A new NDF wins over the scan in the same cycle, so none is lost.
+  // Note each repaired NDF until the scan visits its slot
+  // A report that arrives in the cycle of the visit is kept for the next visit.
   assign scan_take2 = ready && ndf_pending[scan_lane][round2];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ndf_pending <= '0;
     end else begin
-      if (scan_take2) begin
+      if (ready) begin
         ndf_pending[scan_lane][round2] <= 1'b0;
       end
       for (int l = 0; l < LANES; l++) begin
@@ -390,6 +390,8 @@ module aoh_xc
   end
 
   // Scan one output lane a column against the row 3 sources of the selector state
+  // The state at stage 2 still holds the source of the reported frame, because every report
+  // arrives after the row 3 update of its frame and is taken within 768 cycles.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       scan_lane <= '0;
