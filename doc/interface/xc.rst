@@ -129,14 +129,14 @@ once in 768 cycles. At a visit to a pending slot the bit is cleared, and two
 cycles later ``hold`` carries the slot's source: ``hold.slot`` has the bit of
 the source lane set and ``hold.round`` is the source round. At most one bit of
 ``hold.slot`` is set in a cycle. A report that arrives in the cycle of the visit
-stays pending for the next visit, so no report is lost.
+stays pending for the next visit and is not lost.
 
 The source is the one that the selector chose for row 3 of the frame of the
 report, taken from the same state that gives ``src_change``, so swaps and
-selector switches are already in it. That state is rewritten at row 3 of the
-next frame, long after the scan has passed every slot. The pending bits are
-cleared by reset, and reports that arrive before the tables are cleared are
-dropped. A source that feeds several output heads is passed on once for each
+selector switches are already in it and the bank copy does not touch it. That
+state is rewritten at row 3 of the next frame, long after the scan has passed
+every slot. The pending bits are cleared by reset, and reports that arrive
+before the tables are cleared are dropped. A source that feeds several output heads is passed on once for each
 report.
 
 Map banks and swaps
