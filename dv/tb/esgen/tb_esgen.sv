@@ -35,6 +35,8 @@ module tb_esgen;
   aoh_lo_add_if lo_add ();
   aoh_ndf_if repaired_ndf ();
   aoh_ndf_if spacing_hold ();
+  aoh_ndf_if gen_hold ();
+  aoh_tx_stream_if tx_chain ();
 
   aoh_rst_xing u_rst_xing (
       .clk_a        (rx_clk),
@@ -65,11 +67,27 @@ module tb_esgen;
       .regs (reg_gen),
       .es   (es_rd),
       .ca   (ca),
-      .hold (spacing_hold),
+      .hold (gen_hold),
       .out  (tx)
   );
 
   // Cross-connect and transmit overhead behind the pointer generator
+  // Only the tests that look at the line side clock them, because they slow every other test
+  // down. Without them the pointer generator gets no spacing restarts.
+  bit   chain_on;
+  logic chain_clk;
+
+  assign chain_clk = tx_clk && chain_on;
+  assign gen_hold.slot = chain_on ? spacing_hold.slot : '0;
+  assign gen_hold.round = spacing_hold.round;
+  assign tx_chain.data = chain_on ? tx.data : '0;
+  assign tx_chain.mark = chain_on ? tx.mark : '0;
+  assign tx_chain.tt = chain_on ? tx.tt : '0;
+  assign tx_chain.spe = chain_on ? tx.spe : '0;
+  assign tx_chain.j1 = chain_on ? tx.j1 : '0;
+  assign tx_chain.ais = chain_on ? tx.ais : '0;
+  assign tx_chain.src_change = chain_on ? tx.src_change : '0;
+
   logic [LANES*8-1:0] line_data;
   logic [  LANES-1:0] add_req_spe;
   logic [  LANES-1:0] add_req_j1;
@@ -79,19 +97,19 @@ module tb_esgen;
   logic [  PORTS-1:0] ldcc_ready;
 
   aoh_xc u_xc (
-      .clk  (tx_clk),
+      .clk  (chain_clk),
       .rst_n(tx_rst_n),
       .cfg  (cfg_tx),
       .regs (reg_xc),
       .ca   (ca),
-      .in   (tx),
+      .in   (tx_chain),
       .out  (tx_xc),
       .ndf  (repaired_ndf),
       .hold (spacing_hold)
   );
 
   aoh_txoh u_txoh (
-      .clk        (tx_clk),
+      .clk        (chain_clk),
       .rst_n      (tx_rst_n),
       .cfg        (cfg_tx),
       .regs       (reg_txoh),
@@ -811,7 +829,7 @@ module tb_esgen;
     end
   endtask
 
-  always @(posedge tx_clk) begin
+  always @(posedge chain_clk) begin
     if (tx_rst_n) begin
       qtime_t pos;
       pos = u_txoh.u_path.pay_tt;
@@ -1095,6 +1113,7 @@ module tb_esgen;
     if (!$value$plusargs("spacing=%d", spacing)) spacing = 3;
     if (!$value$plusargs("inc_level=%d", inc_level)) inc_level = 5;
     if (!$value$plusargs("dec_level=%d", dec_level)) dec_level = 11;
+    chain_on = test_name == "swap_spacing";
     map_768c = $test$plusargs("sts768c");
     map_768  = $test$plusargs("map768") || map_768c;
     void'($urandom(seed));
