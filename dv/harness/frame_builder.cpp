@@ -170,8 +170,10 @@ void FrameBuilder::apply_event(const ScenarioEvent& event) {
   } else if (action == "b1") {
     b1_flips_ = static_cast<int>(number(event, 0));
   } else if (action == "b2") {
+    // Bits to flip, then optionally the number of STS-1 of the port in line order that get them
     b2_flips_ = static_cast<int>(number(event, 0));
     b2_slot_ = event.slot >= 0 ? slot_position(event.slot, config_.mode) : -1;
+    b2_count_ = event.slot < 0 && event.args.size() > 1 ? static_cast<int>(number(event, 1)) : sts_;
   }
 }
 
@@ -334,7 +336,7 @@ uint8_t FrameBuilder::overhead_byte(uint64_t frame, int row, int col, int p) {
     case 4:
       if (col == 0) {
         uint8_t value = b2_bip_[p];
-        if (b2_slot_ < 0 || b2_slot_ == p) value = flip_bits(value, b2_flips_);
+        if (b2_slot_ == p || (b2_slot_ < 0 && p < b2_count_)) value = flip_bits(value, b2_flips_);
         return value;
       }
       if (!first) return 0;

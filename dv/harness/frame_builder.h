@@ -111,6 +111,7 @@ class FrameBuilder {
   int b1_flips_ = 0;
   int b2_flips_ = 0;
   int b2_slot_ = -1;
+  int b2_count_ = 0;
   int p_m1_ = 0;
   int p_m0_ = 0;
 };

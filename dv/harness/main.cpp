@@ -304,8 +304,15 @@ void Harness::frame_started(int port, uint64_t frame) {
       }
     } else if (event.action == "pm") {
       const auto cycle = std::find(event.args.begin(), event.args.end(), "cycle");
-      if (cycle != event.args.end() && cycle + 1 != event.args.end()) pm_delay_ = std::stoull(*(cycle + 1));
-      else pm_high_left_ = 8;
+      const auto hold = std::find(event.args.begin(), event.args.end(), "hold");
+      if (cycle != event.args.end() && cycle + 1 != event.args.end()) {
+        pm_delay_ = std::stoull(*(cycle + 1));
+      } else if (hold != event.args.end() && hold + 1 != event.args.end()) {
+        pm_high_left_ = std::stoull(*(hold + 1));
+        std::printf("frame %" PRIu64 ": pm_strobe high for %" PRIu64 " rx cycles\n", frame, pm_high_left_);
+      } else {
+        pm_high_left_ = 8;
+      }
     }
   }
   if (options_.pm_frames && frame > 0 && frame % options_.pm_frames == 0) pm_high_left_ = 8;
@@ -349,11 +356,19 @@ void Harness::restart_payload(const ScenarioEvent& event) {
   // garbage offset taken before OOF can leave the real pointer as an increment or
   // decrement indication, so the drop tracker also waits for a mark at the line's
   // offset.
+  //
+  // A LOS pulse shorter than a frame can end before the AIS action of a slot reaches its
+  // next transmit H1, so the bytes of the line under LOS go out unexcused. The transmit
+  // tracker skips the port's outputs for a few frames, and the model checks those bytes.
   const bool slip = event.action == "slip";
+  const bool pulse = event.action == "los" && !event.args.empty() && event.args[0] == "pulse";
   for (int slot = 0; slot < kSlots; ++slot) {
     if (lane_port(slot % 16, config_.mode) != event.port) continue;
     if (event.slot >= 0 && head_slot(slot, config_) != head_slot(event.slot, config_)) continue;
     drop_monitor_.payload.disturb(slot, drop_monitor_.frames, slip ? 10 : 4, slip);
+    if (pulse) {
+      for (int output : outputs_of(slot)) tx_monitor_.payload.disturb(output, tx_frame(output), 4, true);
+    }
     if (!slip) continue;
     drop_monitor_.payload.wait_for_line_offset(slot);
     for (int output : outputs_of(slot)) tx_monitor_.payload.disturb(output, tx_frame(output), 11, true);

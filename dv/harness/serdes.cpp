@@ -46,7 +46,10 @@ void Serdes::start_frame(int port) {
   // Apply line events of this frame
   for (const auto& event : config_.events) {
     if (event.frame != frame || event.port != port) continue;
-    if (event.action == "los") {
+    if (event.action == "los" && !event.args.empty() && event.args[0] == "pulse") {
+      state.los_wait = std::stoull(event.args.at(1));
+      state.los_left = std::stoull(event.args.at(2));
+    } else if (event.action == "los") {
       state.los = !event.args.empty() && event.args[0] == "on";
     } else if (event.action == "slip") {
       const int amount = std::stoi(event.args.at(0));
@@ -73,7 +76,15 @@ void Serdes::next_word(uint8_t data[kLanes], uint8_t& los) {
       if (state.next >= state.bytes.size()) start_frame(port);
       data[first_lane + k] = state.bytes[state.next++];
     }
-    if (state.los) {
+    // Count the words of a pulse from the word that holds the first byte of its frame
+    bool pulse = false;
+    if (state.los_wait > 0) {
+      --state.los_wait;
+    } else if (state.los_left > 0) {
+      --state.los_left;
+      pulse = true;
+    }
+    if (state.los || pulse) {
       for (int k = 0; k < width_; ++k) data[first_lane + k] = 0;
       los |= static_cast<uint8_t>(1u << port);
     }

@@ -40,6 +40,10 @@ class Serdes {
     size_t next = 0;
     uint64_t frame = 0;
     bool los = false;
+
+    // LOS pulse of a set length, which starts a set number of words after the frame start
+    uint64_t los_wait = 0;
+    uint64_t los_left = 0;
   };
 
   void start_frame(int port);
