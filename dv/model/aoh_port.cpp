@@ -550,7 +550,15 @@ void PortModel::pointer_byte(uint8_t value) {
 void PortModel::spe_byte(int position, uint8_t value, int index) {
   Slot& slot = slots_[position];
   if (!slot.valid) return;
-  if (slot.stream_action == 1 && index == 0) return;
+
+  // Number the rest of the SPE one row later after the stuff byte of an increment that moves
+  // the POH column from column 89 to column 3. The POH byte due in column 89 of row 3 then
+  // comes in row 4, and row 3 carries none.
+  if (slot.stream_action == 1 && index == 0) {
+    if (head_[position] == position && slot.j1_row >= 0 && !hold_ && slot.pointer.offset() % 87 == 0)
+      slot.j1_row = (slot.j1_row + 1) % 9;
+    return;
+  }
 
   bool j1 = false;
   if (slot.stream_anchor >= 0 && index == slot.stream_anchor) {
