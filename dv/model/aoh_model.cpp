@@ -484,6 +484,7 @@ void Model::tx_reset(bool asserted) {
       port->reset();
     }
     for (int port = 0; port < config_.ports(); port++) rei_pending_[port].clear();
+    tx_m0_en_.fill(false);
   }
   if (!asserted && tx_in_reset_) tx_reset_end_ = tx_cycle_;
   tx_in_reset_ = asserted;
@@ -505,6 +506,9 @@ void Model::axi(bool write, uint32_t addr, uint32_t data, int resp, uint64_t tx_
   if (!write && resp == 0 && region == AOH_REGION_BERMON) pm_->read(addr & 0xffff, data, now);
   if (!write && resp == 0 && region == AOH_REGION_BERMON) sncp_->state_read(addr & 0xffff, data, now);
   if (write && resp == 0 && region == AOH_REGION_TXOH) sncp_->txoh_write(addr & 0xffff, data, tx_cycle);
+  if (write && resp == 0 && region == AOH_REGION_TXOH && (addr & 0xffff) < AOH_TXOH_PORT_CTRL(aoh::kPorts) &&
+      (addr & 0x3f) == 0)
+    tx_m0_en_[(addr & 0xffff) / AOH_TXOH_PORT_CTRL(1)] = data & AOH_TXOH_PORT_CTRL_M0_EN;
   if (region == AOH_REGION_XC && resp != 3) sncp_->axi(write, addr & 0xffff, data, resp, tx_cycle);
   if (!write && resp == 0) counter_read(addr, data, now);
   if (!write && resp == 0) configuration_read(addr, data);
@@ -1356,8 +1360,10 @@ void Model::check_rei_l(int port, const FrameRecord& record, double inserted_ns)
     return;
   }
   const bool wide = config_.sts_per_port() == 768;
-  const int64_t seen = wide ? (record.m0 << 8 | record.m1) : record.m1;
-  const int64_t limit = wide ? 6144 : 255;
+  const bool m0 = wide || tx_m0_en_[port];
+  if (m0 && record.m0 < 0) return;
+  const int64_t seen = m0 ? (record.m0 << 8 | record.m1) : record.m1;
+  const int64_t limit = wide ? 6144 : m0 ? 1536 : 255;
   if (wide && seen > 6144) return;
 
   // Split the queue into counts that must be in this insertion and counts that may be

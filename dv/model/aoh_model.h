@@ -219,6 +219,7 @@ class Model {
   std::deque<PendingCount> rei_pending_[aoh::kPorts];
   uint64_t rei_checked_ = 0;
   uint64_t rei_mismatches_ = 0;
+  std::array<bool, aoh::kPorts> tx_m0_en_{};
 
   // Consequent action bounds
   struct PendingAction {

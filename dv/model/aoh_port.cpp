@@ -467,7 +467,7 @@ void PortModel::toh_byte(uint8_t value) {
     if (rdi_l_clear_ >= rules_.rdi_l_clear_frames) rdi_l_ = false;
     return;
   }
-  if (row_ == 8 && column_ == 1 && p == position_m0_ && n_ == 768) record_.m0 = value;
+  if (row_ == 8 && column_ == 1 && p == position_m0_) record_.m0 = value;
   if (row_ == 8 && column_ == 1 && p == position_m1_) {
     record_.m1 = value;
 
