@@ -253,6 +253,7 @@ void RegisterAgent::final_reads() {
     read(hopoh + AOH_HOPOH_SLOT(AOH_HOPOH_REI_COUNT, slot), [&totals](uint32_t value) { totals.rei_p += value; });
   }
   const uint32_t csr = AOH_REGION_BASE(AOH_REGION_CSR);
+  read(csr + AOH_CSR_PM_SECONDS, [](uint32_t value) { std::printf("registers: PM_SECONDS reads %u at the end\n", value); });
   read(csr + AOH_CSR_SCRATCH, [this](uint32_t) { final_done = true; });
 }
 

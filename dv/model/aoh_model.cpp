@@ -442,6 +442,7 @@ void Model::dcc_rx(int, bool, uint8_t) {}
 
 void Model::pm_strobe(uint64_t rx_cycle) {
   vt_->pm_strobe(rx_cycle);
+  if (!tx_in_reset_) pm_seconds_edges_.push_back(rx_time(rx_cycle));
 
   // Take the edge through the two synchronizer flops, and not during the table clear after reset
   constexpr uint64_t kClearCycles = 48;
@@ -485,8 +486,12 @@ void Model::tx_reset(bool asserted) {
     }
     for (int port = 0; port < config_.ports(); port++) rei_pending_[port].clear();
     tx_m0_en_.fill(false);
+    pm_seconds_edges_.clear();
   }
-  if (!asserted && tx_in_reset_) tx_reset_end_ = tx_cycle_;
+  if (!asserted && tx_in_reset_) {
+    tx_reset_end_ = tx_cycle_;
+    pm_seconds_release_ns_ = tx_time(tx_cycle_);
+  }
   tx_in_reset_ = asserted;
 }
 
@@ -509,6 +514,8 @@ void Model::axi(bool write, uint32_t addr, uint32_t data, int resp, uint64_t tx_
   if (write && resp == 0 && region == AOH_REGION_TXOH && (addr & 0xffff) < AOH_TXOH_PORT_CTRL(aoh::kPorts) &&
       (addr & 0x3f) == 0)
     tx_m0_en_[(addr & 0xffff) / AOH_TXOH_PORT_CTRL(1)] = data & AOH_TXOH_PORT_CTRL_M0_EN;
+  if (!write && resp == 0 && region == AOH_REGION_CSR && (addr & 0xffff) == AOH_CSR_PM_SECONDS)
+    pm_seconds_read(data, now);
   if (region == AOH_REGION_XC && resp != 3) sncp_->axi(write, addr & 0xffff, data, resp, tx_cycle);
   if (!write && resp == 0) counter_read(addr, data, now);
   if (!write && resp == 0) configuration_read(addr, data);
@@ -1395,6 +1402,26 @@ void Model::check_rei_l(int port, const FrameRecord& record, double inserted_ns)
   queue.erase(queue.begin(), queue.begin() + static_cast<long>(take));
 }
 
+// A strobe that is high when the transmit reset ends has no rising edge. An edge within the
+// slack of the release or of the read may or may not be counted.
+void Model::pm_seconds_read(uint32_t value, double time_ns) {
+  constexpr double kSlackNs = 100.0;
+  uint32_t low = 0;
+  uint32_t high = 0;
+  for (double edge : pm_seconds_edges_) {
+    if (edge > pm_seconds_release_ns_ + kSlackNs && edge < time_ns - kSlackNs) low++;
+    if (edge < time_ns + kSlackNs) high++;
+  }
+  pm_seconds_checked_++;
+  if (value < low || value > high) {
+    std::ostringstream text;
+    text << "PM_SECONDS read " << value << " at tx cycle " << tx_cycle_ << ", expected " << low;
+    if (high != low) text << " to " << high;
+    text << " rising edges of pm_strobe since the transmit reset";
+    fail(text.str());
+  }
+}
+
 void Model::finish() {
   if (finished_) return;
   finished_ = true;
@@ -1572,6 +1599,7 @@ void Model::report(std::ostream& out) {
       << std::setprecision(3) << worst_onset_ns_ / 1000.0 << " us after declaration at worst" << std::endl;
   sweep_report(out);
   out << "model: REI-L frames checked " << rei_checked_ << ", mismatches " << rei_mismatches_ << std::endl;
+  out << "model: PM_SECONDS reads checked " << pm_seconds_checked_ << std::endl;
   out << "model: transmit justifications inc " << tx_inc_ << " dec " << tx_dec_ << "; " << stores_checked_
       << " heads tracked, " << dut_justifications_ << " sent against " << model_justifications_
       << " from the ideal store" << std::endl;

@@ -221,6 +221,12 @@ class Model {
   uint64_t rei_mismatches_ = 0;
   std::array<bool, aoh::kPorts> tx_m0_en_{};
 
+  // Rising edges of pm_strobe that PM_SECONDS counts since the transmit reset
+  void pm_seconds_read(uint32_t value, double time_ns);
+  std::vector<double> pm_seconds_edges_;
+  double pm_seconds_release_ns_ = 0.0;
+  uint64_t pm_seconds_checked_ = 0;
+
   // Consequent action bounds
   struct PendingAction {
     int port;
