@@ -332,7 +332,21 @@ void Model::rx_word(const uint8_t data[16], uint8_t los_mask) {
   // Raise the port-level loss of signal
   for (int port = 0; port < config_.ports(); port++) {
     const bool los = (los_mask >> port) & 1;
-    if (los && !rx_los_[port]) declare_port(port, "LOS", rx_time(rx_cycle_));
+    if (los && !rx_los_[port]) {
+      rx_los_start_ns_[port] = rx_time(rx_cycle_);
+      declare_port(port, "LOS", rx_los_start_ns_[port]);
+    }
+    if (!los && rx_los_[port]) {
+      rx_los_end_ns_[port] = rx_time(rx_cycle_);
+
+      // The transmit side samples the wish for RDI-L once per frame, so a LOS shorter than
+      // a frame may pass unseen
+      for (auto& action : pending_actions_) {
+        if (action.rdi && action.port == port && !action.done && action.name == "LOS RDI-L" &&
+            rx_los_end_ns_[port] - rx_los_start_ns_[port] < kFrameNs)
+          action.done = true;
+      }
+    }
     rx_los_[port] = los;
   }
 
@@ -809,6 +823,10 @@ bool Model::may_send_ones(int input) const {
   const double now = tx_time(tx_cycle_);
   const double window = 3 * kFrameNs;
   if (rx_in_reset_ || rx_expect_frames_[input] > 0 || rx_port_failed_[port]) return true;
+
+  // A LOS that ends inside a frame is in no frame record, but its AIS action can last
+  // to the slot's next H1 and beyond
+  if (rx_los_[port] || (rx_los_end_ns_[port] > 0.0 && now - rx_los_end_ns_[port] < window)) return true;
   if (rx_ports_[port]->ones_now(input)) return true;
   if (now - rx_expect_seen_ns_[input] < window || now - rx_ones_seen_ns_[input] < window) return true;
   if (rx_reset_end_ && now - rx_time(rx_reset_end_) < window) return true;

@@ -282,6 +282,8 @@ class Model {
   std::vector<int> rx_slot_quiet_frames_;
   bool rx_slot_armed_[aoh::kSlots] = {};
   bool rx_los_[aoh::kPorts] = {};
+  double rx_los_start_ns_[aoh::kPorts] = {};
+  double rx_los_end_ns_[aoh::kPorts] = {};
   bool rx_lof_[aoh::kPorts] = {};
   bool rx_ais_l_[aoh::kPorts] = {};
   bool rx_los_seen_[aoh::kPorts] = {};
