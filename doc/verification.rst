@@ -200,7 +200,7 @@ passed 237 jobs in 6,269 CPU s, and its two-slot replay gave 3,138 s
        ``--lo-alarm`` (seed 63), ``path_defects`` (36 frames, seed 51), of
        the per-slot table runs below the M1 run without errors, and
        ``ndf_lead_port`` and ``los_b3``, which hold the two faults of random
-       seed 212
+       seed 212, and ``poh_inc_hold`` and ``m0_pm_reset``
      - ``ais_timing_sweep``, ``directed_ptr``, ``rx_dec_h3``, ``sncp_group``,
        ``sncp_los_revert``, ``lo_tu12`` with ``--lo-alarm`` (seed 64),
        ``lo_vt15`` and ``lo_tu12`` without ``--lo-alarm`` (seeds 61 and 62),
@@ -333,6 +333,65 @@ model that holds every byte of a line word with LOS counts none of them and
 fails the end-of-run reads of ``B3_COUNT``. Three frames of LOS give no OOF on
 SDH, and the run ends 5 frames after LOS, when the slots of port 3 have left
 AIS on the drop bus and the transmit side.
+
+``poh_inc_hold`` (SONET, 18 frames) starts every pointer at 695
+(``--pointer 695``), which puts the POH column in column 89, with J1 in row 1
+and B3 in row 2. It checks two rules of the path overhead, one on each of the
+first two ports.
+
+On port 0, STS-1 #1 to #3 take NDF to 782, 608 and 521 in frame 5, and the
+other heads stay at 695. Every head sends C2 ``0x52`` and REI-P 3 in five
+consecutive SPEs, and the increment comes in the frame of the third SPE's H1H2
+(frame 10). The stuff byte after H3 moves the POH byte due in column 89 of row
+3 to column 3 of row 4, and every later POH byte of that SPE comes one row
+later (G.707, GR-253). The model numbers those bytes by their place in the SPE,
+so ``REI_COUNT`` must read 15 on every head of the port. The harness reads it
+for STS-1 #1 to #4 in frame 16 and for every head at the end, and it reads the
+path status of the same four heads every frame.
+
+On port 1, every SPE from frame 8 to 11 carries one B3 violation and REI-P 3,
+and ``pm_strobe`` rises in frames 6 and 14. In frame 10 a LOS pulse of 6,000
+receive cycles starts at round 24 of the J1 column and ends after the B3
+column. Rounds 24 to 47 lose both their J1 and their B3 byte to the hold, and
+rounds 0 to 23 only the B3 byte. A record counts only the bytes of its own
+SPE, so the SPE of frame 10 carries a B3 count of 0, the B3 byte of frame 11
+is not compared, and the snapshot read in frame 15 must show ``PATH_N_EBC`` 2
+on every head of the port. The LOS ends inside the frame, so no frame record
+shows it. The model then allows all ones on the outputs of the port until 3
+frames after the LOS and does not require RDI-L, whose wish the transmit side
+samples once a frame. The transmit tracker skips the outputs of the port for
+4 frames, and the model checks their bytes against the line.
+
+``m0_pm_reset`` (SONET, 26 frames) sets ``PORT_CTRL.M0_EN`` of transmit ports
+0 and 3 in frame 5. In frames 6, 8, 10 and 12, all 8 bits of the B2 bytes of
+the first 42 STS-1 of ports 0 and 1 and of the first 143 STS-1 of port 3 are
+inverted, which gives 336 and 1,144 B2 violations in each of those receive
+frames. The transmit REI-L must then be ``{M0, M1}`` = 336 on port 0 and
+1,144 on port 3, and M1 = 255 on port 1, which has no M0.
+
+In the same run, ``pm_strobe`` rises in frame 14 and stays high for 120,000
+receive cycles, over a transmit reset of 2,000 cycles in frame 15 and a
+receive reset of 2,000 cycles in frame 16. A strobe that is high when a reset
+ends has no rising edge, so ``PM_SECONDS`` read in frame 19 must be 0 and
+``STATUS`` of region 8 must show no accepted edge. The strobe rises once more
+in frame 21, and the final read of ``PM_SECONDS`` must be 1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Action
+     - Effect
+   * - ``los pulse W N``
+     - LOS on the event's port for ``N`` line words, from word ``W`` of the
+       frame, counted from the word that holds the first byte of the frame.
+   * - ``b2 BITS COUNT``
+     - Inverts ``BITS`` bits of the B2 bytes of the first ``COUNT`` STS-1 of
+       the port in line order. Without ``COUNT`` every STS-1 of the port, or
+       the event's slot, is errored.
+   * - ``pm hold N``
+     - Raises ``pm_strobe`` at the frame start of port 0 and holds it high for
+       ``N`` receive cycles.
 
 Clock offset runs
 -----------------
@@ -1958,6 +2017,11 @@ end of the run, when every record is known:
   ``F_EBC`` and both PJC counts and the clears written since, with each
   crossing or clear within 3 µs of the read left open,
 * ``PATH_STATE`` against the EXC and DEG integrators of the SNCP model.
+
+Every run also reads ``PM_SECONDS`` at the end, and the model judges each read
+of it against the rising edges of ``pm_strobe`` since the transmit reset. An
+edge within 100 ns of the release of that reset or of the read may be counted
+or not.
 
 In ``pm_straddle`` every head of port 0 has the same pointer, so the path
 records of the 48 heads of a lane arrive in consecutive rounds. The model
