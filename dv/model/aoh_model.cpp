@@ -81,6 +81,7 @@ struct Model::ReceiveSink : PayloadSink {
 
   void spe(int slot, uint8_t byte, bool j1) override {
     const uint16_t value = static_cast<uint16_t>(byte | (j1 ? kJ1 : 0));
+    if (j1) model->rei_p_spe_[slot] = 0;
 
     if (model->vt_->lane_slot(slot))
       model->vt_->line_byte(slot, byte, j1, model->rx_ports_[port]->held(), model->rx_cycle_);
@@ -121,6 +122,7 @@ struct Model::ReceiveSink : PayloadSink {
   // The path record of an SPE leaves after its H4 byte
   void poh(int slot, int row, uint8_t) override {
     if (row == 5 && !model->rx_in_reset_) model->pm_->path_record(port, slot, model->rx_time(model->rx_cycle_));
+    if (row == 5 && !model->rx_in_reset_) model->rei_p_record(slot, model->rx_time(model->rx_cycle_));
   }
 
   // AIS-P and LOP-P reach the selector from the pointer record, long before the frame record
@@ -435,6 +437,8 @@ void Model::rx_reset(bool asserted) {
     std::fill(std::begin(rx_port_stable_), std::end(rx_port_stable_), 0);
     std::fill(std::begin(rx_slot_settled_), std::end(rx_slot_settled_), false);
     for (auto& queue : rei_pending_) queue.clear();
+    for (auto& queue : rei_p_pending_) queue.clear();
+    std::fill(rei_p_spe_.begin(), rei_p_spe_.end(), 0);
     tx_k2_pending_.clear();
     for (auto& port : rx_ports_) {
       port->configure(defaults_);
@@ -499,6 +503,7 @@ void Model::tx_reset(bool asserted) {
       port->reset();
     }
     for (int port = 0; port < config_.ports(); port++) rei_pending_[port].clear();
+    for (auto& queue : rei_p_pending_) queue.clear();
     tx_m0_en_.fill(false);
     pm_seconds_edges_.clear();
   }
@@ -636,6 +641,7 @@ void Model::add_count(int port, int slot, CountKind kind, int value) {
   const uint64_t total = (line.events.empty() ? 0 : line.events.back().second) + value;
   line.events.emplace_back(now, total);
   if (kind == CountKind::b3 && slot >= 0) sncp_->path_record(slot, value, now);
+  if (kind == CountKind::b3 && slot >= 0) rei_p_spe_[slot] += value;
   if (slot >= 0) pm_->count(slot, kind, value, now);
 }
 
@@ -1420,6 +1426,52 @@ void Model::check_rei_l(int port, const FrameRecord& record, double inserted_ns)
   queue.erase(queue.begin(), queue.begin() + static_cast<long>(take));
 }
 
+// A path record sends the B3 count of its own SPE, which starts at 0 with the J1 mark
+void Model::rei_p_record(int slot, double time_ns) {
+  if (rei_p_spe_[slot]) rei_p_pending_[slot].push_back({time_ns, rei_p_spe_[slot]});
+  rei_p_spe_[slot] = 0;
+  while (rei_p_pending_[slot].size() > 64) rei_p_pending_[slot].pop_front();
+}
+
+// The G1 of an add head carries the slot's REI-P sum since the last take, clipped to 8
+void Model::transmit_rei_p(int slot, int seen, double now, bool judged) {
+  auto& queue = rei_p_pending_[slot];
+  if (rx_reset_end_ && rx_cycle_ - rx_reset_end_ < 2u * aoh::kCyclesPerFrame) judged = false;
+  if (tx_reset_end_ && tx_cycle_ - tx_reset_end_ < 2u * aoh::kCyclesPerFrame) judged = false;
+
+  // Split the queue into counts that must be in this take and counts that may be
+  int64_t required = 0;
+  size_t must = 0;
+  while (must < queue.size() && queue[must].time_ns < now - kReiWindowNs) required += queue[must++].value;
+  size_t may = must;
+  while (may < queue.size() && queue[may].time_ns <= now + kReiWindowNs) may++;
+  if (!judged) {
+    queue.erase(queue.begin(), queue.begin() + static_cast<long>(may));
+    return;
+  }
+
+  int64_t sum = required;
+  size_t take = must;
+  bool matched = std::min<int64_t>(sum, 8) == seen;
+  for (size_t i = must; i < may; i++) {
+    sum += queue[i].value;
+    if (std::min<int64_t>(sum, 8) == seen) {
+      matched = true;
+      take = i + 1;
+    }
+  }
+  rei_p_checked_++;
+  if (!matched) {
+    rei_p_mismatches_++;
+    take = may;
+    std::ostringstream text;
+    text << "transmit REI-P of add slot " << slot << " at tx cycle " << tx_cycle_ << ": seen " << seen << ", expected "
+         << std::min<int64_t>(required, 8) << " plus up to " << (may - must) << " path records";
+    fail(text.str());
+  }
+  queue.erase(queue.begin(), queue.begin() + static_cast<long>(take));
+}
+
 // A strobe that is high when the transmit reset ends has no rising edge. An edge within the
 // slack of the release or of the read may or may not be counted.
 void Model::pm_seconds_read(uint32_t value, double time_ns) {
@@ -1618,6 +1670,8 @@ void Model::report(std::ostream& out) {
   sweep_report(out);
   out << "model: REI-L frames checked " << rei_checked_ << ", mismatches " << rei_mismatches_ << std::endl;
   out << "model: PM_SECONDS reads checked " << pm_seconds_checked_ << std::endl;
+  out << "model: transmit REI-P of add heads checked " << rei_p_checked_ << ", mismatches " << rei_p_mismatches_
+      << std::endl;
   out << "model: transmit justifications inc " << tx_inc_ << " dec " << tx_dec_ << "; " << stores_checked_
       << " heads tracked, " << dut_justifications_ << " sent against " << model_justifications_
       << " from the ideal store" << std::endl;

@@ -221,6 +221,14 @@ class Model {
   uint64_t rei_mismatches_ = 0;
   std::array<bool, aoh::kPorts> tx_m0_en_{};
 
+  // REI-P pairing between the B3 counts of path records and the G1 of add heads
+  void rei_p_record(int slot, double time_ns);
+  void transmit_rei_p(int slot, int seen, double now, bool judged);
+  std::vector<std::deque<PendingCount>> rei_p_pending_{static_cast<size_t>(aoh::kSlots)};
+  std::vector<int> rei_p_spe_ = std::vector<int>(aoh::kSlots, 0);
+  uint64_t rei_p_checked_ = 0;
+  uint64_t rei_p_mismatches_ = 0;
+
   // Rising edges of pm_strobe that PM_SECONDS counts since the transmit reset
   void pm_seconds_read(uint32_t value, double time_ns);
   std::vector<double> pm_seconds_edges_;

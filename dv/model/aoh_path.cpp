@@ -414,6 +414,8 @@ void Model::transmit_g1(int port, int slot, uint8_t value) {
     return;
   }
   const int code = (value >> 1) & 7;
+  const bool settled = tx_g1_local_ns_[slot] != 0.0 && now - tx_g1_local_ns_[slot] >= 3 * kFrameNs;
+  transmit_rei_p(slot, value >> 4, now, settled && !rx_in_reset_ && !tx_in_reset_);
 
   // Date the first code seen from the start of the run, because it may have been held since the reset
   if (tx_g1_local_ns_[slot] == 0.0) {
