@@ -356,11 +356,19 @@ column. Rounds 24 to 47 lose both their J1 and their B3 byte to the hold, and
 rounds 0 to 23 only the B3 byte. A record counts only the bytes of its own
 SPE, so the SPE of frame 10 carries a B3 count of 0, the B3 byte of frame 11
 is not compared, and the snapshot read in frame 15 must show ``PATH_N_EBC`` 2
-on every head of the port. The LOS ends inside the frame, so no frame record
-shows it. The model then allows all ones on the outputs of the port until 3
-frames after the LOS and does not require RDI-L, whose wish the transmit side
-samples once a frame. The transmit tracker skips the outputs of the port for
-4 frames, and the model checks their bytes against the line.
+on every head of the port. STS-1 #1, #8 and #9 (rounds 0, 24 and 40) are add
+heads from frame 4, so their G1 sends back the B3 counts of the same receive
+slots. The model pairs the B3 count of each path record with the REI-P of the
+slot's add head within 5 µs, as it pairs B2 counts with REI-L, and a take
+clears the sum and clips it to 8.
+
+The LOS ends inside the frame, so no frame record shows it. The model then
+allows all ones on the outputs of the port until 3 frames after the LOS and
+does not require RDI-L, whose wish the transmit side samples once a frame. The
+transmit tracker skips the outputs of the port for 4 frames, and the model
+checks their bytes against the line. If you move the pulse, its start must
+stay inside the J1 column and its end after the B3 column, or the run no longer
+has rounds of both kinds.
 
 ``m0_pm_reset`` (SONET, 26 frames) sets ``PORT_CTRL.M0_EN`` of transmit ports
 0 and 3 in frame 5. In frames 6, 8, 10 and 12, all 8 bits of the B2 bytes of
@@ -375,6 +383,9 @@ receive reset of 2,000 cycles in frame 16. A strobe that is high when a reset
 ends has no rising edge, so ``PM_SECONDS`` read in frame 19 must be 0 and
 ``STATUS`` of region 8 must show no accepted edge. The strobe rises once more
 in frame 21, and the final read of ``PM_SECONDS`` must be 1.
+
+Run one at a time on the shared machine with the plain build,
+``poh_inc_hold`` took 65 CPU s and ``m0_pm_reset`` 96 CPU s.
 
 .. list-table::
    :header-rows: 1
