@@ -81,6 +81,7 @@ struct Model::ReceiveSink : PayloadSink {
 
   void spe(int slot, uint8_t byte, bool j1) override {
     const uint16_t value = static_cast<uint16_t>(byte | (j1 ? kJ1 : 0));
+    if (j1) model->rei_p_spe_[slot] = 0;
 
     if (model->vt_->lane_slot(slot))
       model->vt_->line_byte(slot, byte, j1, model->rx_ports_[port]->held(), model->rx_cycle_);
@@ -121,6 +122,7 @@ struct Model::ReceiveSink : PayloadSink {
   // The path record of an SPE leaves after its H4 byte
   void poh(int slot, int row, uint8_t) override {
     if (row == 5 && !model->rx_in_reset_) model->pm_->path_record(port, slot, model->rx_time(model->rx_cycle_));
+    if (row == 5 && !model->rx_in_reset_) model->rei_p_record(slot, model->rx_time(model->rx_cycle_));
   }
 
   // AIS-P and LOP-P reach the selector from the pointer record, long before the frame record
@@ -332,7 +334,21 @@ void Model::rx_word(const uint8_t data[16], uint8_t los_mask) {
   // Raise the port-level loss of signal
   for (int port = 0; port < config_.ports(); port++) {
     const bool los = (los_mask >> port) & 1;
-    if (los && !rx_los_[port]) declare_port(port, "LOS", rx_time(rx_cycle_));
+    if (los && !rx_los_[port]) {
+      rx_los_start_ns_[port] = rx_time(rx_cycle_);
+      declare_port(port, "LOS", rx_los_start_ns_[port]);
+    }
+    if (!los && rx_los_[port]) {
+      rx_los_end_ns_[port] = rx_time(rx_cycle_);
+
+      // The transmit side samples the wish for RDI-L once per frame, so a LOS shorter than
+      // a frame may pass unseen
+      for (auto& action : pending_actions_) {
+        if (action.rdi && action.port == port && !action.done && action.name == "LOS RDI-L" &&
+            rx_los_end_ns_[port] - rx_los_start_ns_[port] < kFrameNs)
+          action.done = true;
+      }
+    }
     rx_los_[port] = los;
   }
 
@@ -421,6 +437,8 @@ void Model::rx_reset(bool asserted) {
     std::fill(std::begin(rx_port_stable_), std::end(rx_port_stable_), 0);
     std::fill(std::begin(rx_slot_settled_), std::end(rx_slot_settled_), false);
     for (auto& queue : rei_pending_) queue.clear();
+    for (auto& queue : rei_p_pending_) queue.clear();
+    std::fill(rei_p_spe_.begin(), rei_p_spe_.end(), 0);
     tx_k2_pending_.clear();
     for (auto& port : rx_ports_) {
       port->configure(defaults_);
@@ -442,6 +460,7 @@ void Model::dcc_rx(int, bool, uint8_t) {}
 
 void Model::pm_strobe(uint64_t rx_cycle) {
   vt_->pm_strobe(rx_cycle);
+  if (!tx_in_reset_) pm_seconds_edges_.push_back(rx_time(rx_cycle));
 
   // Take the edge through the two synchronizer flops, and not during the table clear after reset
   constexpr uint64_t kClearCycles = 48;
@@ -484,8 +503,14 @@ void Model::tx_reset(bool asserted) {
       port->reset();
     }
     for (int port = 0; port < config_.ports(); port++) rei_pending_[port].clear();
+    for (auto& queue : rei_p_pending_) queue.clear();
+    tx_m0_en_.fill(false);
+    pm_seconds_edges_.clear();
   }
-  if (!asserted && tx_in_reset_) tx_reset_end_ = tx_cycle_;
+  if (!asserted && tx_in_reset_) {
+    tx_reset_end_ = tx_cycle_;
+    pm_seconds_release_ns_ = tx_time(tx_cycle_);
+  }
   tx_in_reset_ = asserted;
 }
 
@@ -505,6 +530,11 @@ void Model::axi(bool write, uint32_t addr, uint32_t data, int resp, uint64_t tx_
   if (!write && resp == 0 && region == AOH_REGION_BERMON) pm_->read(addr & 0xffff, data, now);
   if (!write && resp == 0 && region == AOH_REGION_BERMON) sncp_->state_read(addr & 0xffff, data, now);
   if (write && resp == 0 && region == AOH_REGION_TXOH) sncp_->txoh_write(addr & 0xffff, data, tx_cycle);
+  if (write && resp == 0 && region == AOH_REGION_TXOH && (addr & 0xffff) < AOH_TXOH_PORT_CTRL(aoh::kPorts) &&
+      (addr & 0x3f) == 0)
+    tx_m0_en_[(addr & 0xffff) / AOH_TXOH_PORT_CTRL(1)] = data & AOH_TXOH_PORT_CTRL_M0_EN;
+  if (!write && resp == 0 && region == AOH_REGION_CSR && (addr & 0xffff) == AOH_CSR_PM_SECONDS)
+    pm_seconds_read(data, now);
   if (region == AOH_REGION_XC && resp != 3) sncp_->axi(write, addr & 0xffff, data, resp, tx_cycle);
   if (!write && resp == 0) counter_read(addr, data, now);
   if (!write && resp == 0) configuration_read(addr, data);
@@ -611,6 +641,7 @@ void Model::add_count(int port, int slot, CountKind kind, int value) {
   const uint64_t total = (line.events.empty() ? 0 : line.events.back().second) + value;
   line.events.emplace_back(now, total);
   if (kind == CountKind::b3 && slot >= 0) sncp_->path_record(slot, value, now);
+  if (kind == CountKind::b3 && slot >= 0) rei_p_spe_[slot] += value;
   if (slot >= 0) pm_->count(slot, kind, value, now);
 }
 
@@ -798,6 +829,10 @@ bool Model::may_send_ones(int input) const {
   const double now = tx_time(tx_cycle_);
   const double window = 3 * kFrameNs;
   if (rx_in_reset_ || rx_expect_frames_[input] > 0 || rx_port_failed_[port]) return true;
+
+  // A LOS that ends inside a frame is in no frame record, but its AIS action can last
+  // to the slot's next H1 and beyond
+  if (rx_los_[port] || (rx_los_end_ns_[port] > 0.0 && now - rx_los_end_ns_[port] < window)) return true;
   if (rx_ports_[port]->ones_now(input)) return true;
   if (now - rx_expect_seen_ns_[input] < window || now - rx_ones_seen_ns_[input] < window) return true;
   if (rx_reset_end_ && now - rx_time(rx_reset_end_) < window) return true;
@@ -1356,8 +1391,10 @@ void Model::check_rei_l(int port, const FrameRecord& record, double inserted_ns)
     return;
   }
   const bool wide = config_.sts_per_port() == 768;
-  const int64_t seen = wide ? (record.m0 << 8 | record.m1) : record.m1;
-  const int64_t limit = wide ? 6144 : 255;
+  const bool m0 = wide || tx_m0_en_[port];
+  if (m0 && record.m0 < 0) return;
+  const int64_t seen = m0 ? (record.m0 << 8 | record.m1) : record.m1;
+  const int64_t limit = wide ? 6144 : m0 ? 1536 : 255;
   if (wide && seen > 6144) return;
 
   // Split the queue into counts that must be in this insertion and counts that may be
@@ -1387,6 +1424,72 @@ void Model::check_rei_l(int port, const FrameRecord& record, double inserted_ns)
     fail(text.str());
   }
   queue.erase(queue.begin(), queue.begin() + static_cast<long>(take));
+}
+
+// A path record sends the B3 count of its own SPE, which starts at 0 with the J1 mark
+void Model::rei_p_record(int slot, double time_ns) {
+  if (rei_p_spe_[slot]) rei_p_pending_[slot].push_back({time_ns, rei_p_spe_[slot]});
+  rei_p_spe_[slot] = 0;
+  while (rei_p_pending_[slot].size() > 64) rei_p_pending_[slot].pop_front();
+}
+
+// The G1 of an add head carries the slot's REI-P sum since the last take, clipped to 8
+void Model::transmit_rei_p(int slot, int seen, double now, bool judged) {
+  auto& queue = rei_p_pending_[slot];
+  if (rx_reset_end_ && rx_cycle_ - rx_reset_end_ < 2u * aoh::kCyclesPerFrame) judged = false;
+  if (tx_reset_end_ && tx_cycle_ - tx_reset_end_ < 2u * aoh::kCyclesPerFrame) judged = false;
+
+  // Split the queue into counts that must be in this take and counts that may be
+  int64_t required = 0;
+  size_t must = 0;
+  while (must < queue.size() && queue[must].time_ns < now - kReiWindowNs) required += queue[must++].value;
+  size_t may = must;
+  while (may < queue.size() && queue[may].time_ns <= now + kReiWindowNs) may++;
+  if (!judged) {
+    queue.erase(queue.begin(), queue.begin() + static_cast<long>(may));
+    return;
+  }
+
+  int64_t sum = required;
+  size_t take = must;
+  bool matched = std::min<int64_t>(sum, 8) == seen;
+  for (size_t i = must; i < may; i++) {
+    sum += queue[i].value;
+    if (std::min<int64_t>(sum, 8) == seen) {
+      matched = true;
+      take = i + 1;
+    }
+  }
+  rei_p_checked_++;
+  if (!matched) {
+    rei_p_mismatches_++;
+    take = may;
+    std::ostringstream text;
+    text << "transmit REI-P of add slot " << slot << " at tx cycle " << tx_cycle_ << ": seen " << seen << ", expected "
+         << std::min<int64_t>(required, 8) << " plus up to " << (may - must) << " path records";
+    fail(text.str());
+  }
+  queue.erase(queue.begin(), queue.begin() + static_cast<long>(take));
+}
+
+// A strobe that is high when the transmit reset ends has no rising edge. An edge within the
+// slack of the release or of the read may or may not be counted.
+void Model::pm_seconds_read(uint32_t value, double time_ns) {
+  constexpr double kSlackNs = 100.0;
+  uint32_t low = 0;
+  uint32_t high = 0;
+  for (double edge : pm_seconds_edges_) {
+    if (edge > pm_seconds_release_ns_ + kSlackNs && edge < time_ns - kSlackNs) low++;
+    if (edge < time_ns + kSlackNs) high++;
+  }
+  pm_seconds_checked_++;
+  if (value < low || value > high) {
+    std::ostringstream text;
+    text << "PM_SECONDS read " << value << " at tx cycle " << tx_cycle_ << ", expected " << low;
+    if (high != low) text << " to " << high;
+    text << " rising edges of pm_strobe since the transmit reset";
+    fail(text.str());
+  }
 }
 
 void Model::finish() {
@@ -1566,6 +1669,9 @@ void Model::report(std::ostream& out) {
       << std::setprecision(3) << worst_onset_ns_ / 1000.0 << " us after declaration at worst" << std::endl;
   sweep_report(out);
   out << "model: REI-L frames checked " << rei_checked_ << ", mismatches " << rei_mismatches_ << std::endl;
+  out << "model: PM_SECONDS reads checked " << pm_seconds_checked_ << std::endl;
+  out << "model: transmit REI-P of add heads checked " << rei_p_checked_ << ", mismatches " << rei_p_mismatches_
+      << std::endl;
   out << "model: transmit justifications inc " << tx_inc_ << " dec " << tx_dec_ << "; " << stores_checked_
       << " heads tracked, " << dut_justifications_ << " sent against " << model_justifications_
       << " from the ideal store" << std::endl;

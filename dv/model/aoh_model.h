@@ -219,6 +219,21 @@ class Model {
   std::deque<PendingCount> rei_pending_[aoh::kPorts];
   uint64_t rei_checked_ = 0;
   uint64_t rei_mismatches_ = 0;
+  std::array<bool, aoh::kPorts> tx_m0_en_{};
+
+  // REI-P pairing between the B3 counts of path records and the G1 of add heads
+  void rei_p_record(int slot, double time_ns);
+  void transmit_rei_p(int slot, int seen, double now, bool judged);
+  std::vector<std::deque<PendingCount>> rei_p_pending_{static_cast<size_t>(aoh::kSlots)};
+  std::vector<int> rei_p_spe_ = std::vector<int>(aoh::kSlots, 0);
+  uint64_t rei_p_checked_ = 0;
+  uint64_t rei_p_mismatches_ = 0;
+
+  // Rising edges of pm_strobe that PM_SECONDS counts since the transmit reset
+  void pm_seconds_read(uint32_t value, double time_ns);
+  std::vector<double> pm_seconds_edges_;
+  double pm_seconds_release_ns_ = 0.0;
+  uint64_t pm_seconds_checked_ = 0;
 
   // Consequent action bounds
   struct PendingAction {
@@ -275,6 +290,8 @@ class Model {
   std::vector<int> rx_slot_quiet_frames_;
   bool rx_slot_armed_[aoh::kSlots] = {};
   bool rx_los_[aoh::kPorts] = {};
+  double rx_los_start_ns_[aoh::kPorts] = {};
+  double rx_los_end_ns_[aoh::kPorts] = {};
   bool rx_lof_[aoh::kPorts] = {};
   bool rx_ais_l_[aoh::kPorts] = {};
   bool rx_los_seen_[aoh::kPorts] = {};
