@@ -84,7 +84,10 @@ module aoh_lo_regs
   logic window_sent;
   logic [REG_ADDR_W-3:0] table_word;
 
+  logic table_read;
+  logic table_read_q;
   vt_cfg_t cfg_rd;
+  vt_cfg_t cfg_q;
   logic cfg_we;
   vt_t cfg_waddr;
   vt_cfg_t cfg_wdata;
@@ -213,6 +216,7 @@ module aoh_lo_regs
 
   assign vt = vt_t'(table_word);
   assign vt_ok = (table_word < (REG_ADDR_W - 2)'(VTS));
+  assign table_read = busy && step == STEP_W'(1);
 
   // Write the configuration registers
   always_ff @(posedge clk) begin
@@ -287,13 +291,29 @@ module aoh_lo_regs
       .DEPTH(VTS)
   ) u_vt_cfg (
       .clk  (clk),
-      .re   (busy && step == STEP_W'(1)),
+      .re   (table_read),
       .raddr(vt),
       .rdata(cfg_rd),
       .we   (cfg_we),
       .waddr(cfg_waddr),
       .wdata(cfg_wdata)
   );
+
+  // Hold the words of the table reads, which a RAM macro gives only in the cycle after the read
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      table_read_q <= 1'b0;
+    end else begin
+      table_read_q <= table_read;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (table_read_q) begin
+      cfg_q  <= cfg_rd;
+      snap_q <= snap_rd;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -336,19 +356,13 @@ module aoh_lo_regs
       .DEPTH(VTS)
   ) u_snapshot (
       .clk  (clk),
-      .re   (busy && step == STEP_W'(1)),
+      .re   (table_read),
       .raddr(vt),
       .rdata(snap_rd),
       .we   (snap_we),
       .waddr(snap_waddr),
       .wdata(snap_wdata)
   );
-
-  always_ff @(posedge clk) begin
-    if (busy && step == STEP_W'(2)) begin
-      snap_q <= snap_rd;
-    end
-  end
 
   assign inc_diff = ptr_rdata.inc_total - snap_q.inc_total;
   assign dec_diff = ptr_rdata.dec_total - snap_q.dec_total;
@@ -373,9 +387,9 @@ module aoh_lo_regs
     if (vt_ok) begin
       unique case (kind)
         AK_VT_CFG: begin
-          table_value[2:0]  = cfg_rd.exp_label;
-          table_value[15:8] = cfg_rd.exp_ext_label;
-          table_value[16]   = cfg_rd.tim_en;
+          table_value[2:0]  = cfg_q.exp_label;
+          table_value[15:8] = cfg_q.exp_ext_label;
+          table_value[16]   = cfg_q.tim_en;
         end
         AK_VT_STATUS: begin
           table_value[1:0] = ptr_rdata.state;

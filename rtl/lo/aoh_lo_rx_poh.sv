@@ -485,6 +485,7 @@ module aoh_lo_rx_poh
       .WIDTH($bits(vt_poh_status_t))
   ) u_mirror (
       .clk  (clk),
+      .rst_n(rst_n),
       .we   (mirror_we),
       .waddr(mirror_waddr),
       .wdata(mirror_wdata),

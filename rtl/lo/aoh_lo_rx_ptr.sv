@@ -419,6 +419,7 @@ module aoh_lo_rx_ptr
       .WIDTH($bits(vt_ptr_status_t))
   ) u_mirror (
       .clk  (clk),
+      .rst_n(rst_n),
       .we   (mirror_we),
       .waddr(mirror_waddr),
       .wdata(mirror_wdata),

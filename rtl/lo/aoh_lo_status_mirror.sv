@@ -7,6 +7,7 @@ module aoh_lo_status_mirror
     parameter int WIDTH = 32
 ) (
     input  logic               clk,
+    input  logic               rst_n,
     input  logic               we,
     input  vt_t                waddr,
     input  logic   [WIDTH-1:0] wdata,
@@ -15,6 +16,7 @@ module aoh_lo_status_mirror
 );
 
   logic [WIDTH-1:0] ram_rdata;
+  logic read_q;
 
   // Keep one entry per VT
   aoh_ram_1r1w #(
@@ -30,9 +32,19 @@ module aoh_lo_status_mirror
       .wdata(wdata)
   );
 
-  // Register the read for the second cycle of the access
+  // Hold the word, which a RAM macro gives only in the cycle after the read
   always_ff @(posedge clk) begin
-    rdata <= ram_rdata;
+    if (!rst_n) begin
+      read_q <= 1'b0;
+    end else begin
+      read_q <= rd.req;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_q) begin
+      rdata <= ram_rdata;
+    end
   end
 
 endmodule

@@ -213,7 +213,7 @@ module aoh_lo_tx_regs
 
   // Build the answer
   logic [TX_J2_WORDS-1:0][31:0] j2_rdata;
-  logic [31:0] j2_word_q;
+  logic [31:0] read_word_q;
 
   always_comb begin
     read_value = '0;
@@ -239,13 +239,14 @@ module aoh_lo_tx_regs
     if (state == R_DECODE) begin
       regs.rdata <= acc_we ? '0 : read_value;
     end else if (state == R_ACK) begin
-      regs.rdata <= table_hit ? 32'(reg_cfg_rdata) : j2_word_q;
+      regs.rdata <= read_word_q;
     end
   end
 
+  // Hold the RAM word, which a macro gives only in the cycle after its read
   always_ff @(posedge clk) begin
     if (state == R_DATA) begin
-      j2_word_q <= j2_rdata[j2_word];
+      read_word_q <= table_hit ? 32'(reg_cfg_rdata) : j2_rdata[j2_word];
     end
   end
 

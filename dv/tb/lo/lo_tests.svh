@@ -166,6 +166,59 @@
     check_status_reg();
   endtask
 
+  // VT_CFG and TX_VT_CFG read back after both sweeps and after writes
+  task automatic test_cfg_tables();
+    int vts[6] = '{0, 1, 27, 28, VTS - 1, 0};
+    logic [31:0] got;
+    logic [31:0] lo_status;
+    logic [31:0] tx_status;
+    vts[5] = int'($urandom_range(2, VTS - 2));
+    $display("tables of VTs %0d, %0d, %0d, %0d, %0d and %0d", vts[0], vts[1], vts[2], vts[3],
+             vts[4], vts[5]);
+
+    // Wait for both sweeps to end
+    lo_status = 32'h4;
+    tx_status = 32'h4;
+    while (lo_status[2] !== 1'b0 || tx_status[2] !== 1'b0) begin
+      wait_cycles(100);
+      wait_quiet(8);
+      reg_read(R_LO_STATUS, lo_status);
+      bus(1, 0, R_TX_STATUS, '0, 8, tx_status);
+    end
+    $display("sweeps ended by cycle %0d", now);
+
+    // Read the reset values
+    foreach (vts[i]) begin
+      wait_quiet(12);
+      reg_expect(R_VT_CFG + 4 * vts[i], '1, 32'h001, $sformatf("VT_CFG of VT %0d after the sweep",
+                                                               vts[i]));
+      bus(1, 0, R_TX_VT_CFG + 4 * vts[i], '0, 8, got);
+      if (got !== 32'h100)
+        fail($sformatf("TX_VT_CFG of VT %0d after the sweep read 0x%08h, expected 0x00000100",
+                       vts[i], got));
+    end
+
+    // Write a distinct value to every entry, then read them all back
+    foreach (vts[i]) begin
+      logic [31:0] rx_value = (32'h0001_2305 + 32'h0000_1101 * i) & 32'h0001_FF07;
+      logic [31:0] tx_value = (32'h0012_3456 + 32'h0001_1111 * i) & 32'h003F_FFFF;
+      write_vt_cfg(vts[i], rx_value[2:0], rx_value[15:8], rx_value[16]);
+      bus(1, 1, R_TX_VT_CFG + 4 * vts[i], tx_value, 8, got);
+    end
+    foreach (vts[i]) begin
+      logic [31:0] rx_value = (32'h0001_2305 + 32'h0000_1101 * i) & 32'h0001_FF07;
+      logic [31:0] tx_value = (32'h0012_3456 + 32'h0001_1111 * i) & 32'h003F_FFFF;
+      wait_quiet(12);
+      reg_expect(R_VT_CFG + 4 * vts[i], '1, rx_value, $sformatf("VT_CFG of VT %0d after a write",
+                                                                vts[i]));
+      bus(1, 0, R_TX_VT_CFG + 4 * vts[i], '0, 8, got);
+      if (got !== tx_value)
+        fail($sformatf("TX_VT_CFG of VT %0d after a write read 0x%08h, expected 0x%08h", vts[i],
+                       got, tx_value));
+    end
+    $display("read %0d entries of each table twice", $size(vts));
+  endtask
+
   // Increments and decrements, with wraps, the spacing rule and a new pointer
   task automatic test_ptr_move();
     int edge_ptr[4] = '{geo.max_offset, 0, geo.per_frame - 1, geo.per_frame};
@@ -653,6 +706,7 @@
         expect_seen(unframed_ais_marks > 0, "AIS-V marks before the multiframe is valid");
       end
       "regs": test_regs();
+      "cfg_tables": test_cfg_tables();
       "ptr_move": test_ptr_move();
       "ndf": test_ndf();
       "lop_alt": test_lop_alt();
