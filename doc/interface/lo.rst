@@ -190,16 +190,18 @@ standards). There is no concatenation of VTs.
 
 An accepted increment makes the VT byte after V3 a stuff byte, and an accepted
 decrement makes V3 a VC byte, both in the V3 frame of the same multiframe. The
-active offset, the adjustment and the state (NORM or not) that places V5 take
-effect at the V3 byte, so a VT that reaches NORM at a V2 byte has its first V5
-marked after the V3 byte that follows. Every accepted increment and decrement is
-counted in ``VT_PJE`` when its V2 byte is processed.
+adjusted offset, and a state other than NORM, take effect at the V3 byte. A new
+offset accepted at a V2 byte, by NDF enabled or by the third equal new pointer,
+places the VC from the VT byte after that V2 on, and so does the V2 byte at which
+a VT reaches NORM. The first V5 at that offset can then lie in the V2 frame
+(offsets 0 to 25 for VT1.5 or 0 to 34 for TU-12). Every accepted increment and
+decrement is counted in ``VT_PJE`` when its V2 byte is processed.
 
 The V1 byte is kept until the V2 byte of the same multiframe. A V2 byte that
 arrives during hold, or whose V1 byte arrived during hold or LOM or was not
 received, is not interpreted: the state does not change and no record is sent.
 During LOM a V2 byte is not interpreted either, and the record repeats the state.
-V3 bytes during hold or LOM do not move the active offset, which then takes
+V3 bytes during hold or LOM do not apply an adjustment, whose offset then takes
 effect at the next V3 byte.
 
 VT path overhead

@@ -13,7 +13,11 @@ module aoh_lo_rx_ptr_chk
     input logic                  sweep_write,
     input vt_t                   state_waddr,
     input logic                  record,
-    input logic                  n_valid
+    input logic                  n_valid,
+    input logic                  v2_cycle,
+    input logic                  accept_offset,
+    input ptr_fsm_t              fsm_next,
+    input voff_t                 mark_offset
 );
 
   // Check the state RAM updates of one VT against the byte spacing
@@ -45,17 +49,28 @@ module aoh_lo_rx_ptr_chk
   assert property (@(posedge clk) disable iff (!rst_n) record |-> n_valid)
   else $error("aoh_lo_rx_ptr: pointer record without a byte");
 
+  // Check that a new offset placed at V2 is the accepted offset of a VT in NORM
+  offset_placed_in_norm :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      v2_cycle && accept_offset |-> fsm_next.state == PTR_NORM &&
+      mark_offset == voff_t'(fsm_next.active))
+  else $error("aoh_lo_rx_ptr: offset placed at V2 differs from the accepted one");
+
 endmodule
 
 bind aoh_lo_rx_ptr aoh_lo_rx_ptr_chk u_chk (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .sel        (sel),
-    .drop_v5    (drop.v5),
-    .drop_ais   (drop.ais),
-    .state_we   (state_we),
-    .sweep_write(sweep_write),
-    .state_waddr(state_waddr),
-    .record     (record),
-    .n_valid    (n_valid)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .sel          (sel),
+    .drop_v5      (drop.v5),
+    .drop_ais     (drop.ais),
+    .state_we     (state_we),
+    .sweep_write  (sweep_write),
+    .state_waddr  (state_waddr),
+    .record       (record),
+    .n_valid      (n_valid),
+    .v2_cycle     (v2_cycle),
+    .accept_offset(accept_offset),
+    .fsm_next     (fsm_next),
+    .mark_offset  (entry_next.mark_offset)
 );

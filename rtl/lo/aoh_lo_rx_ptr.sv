@@ -285,7 +285,7 @@ module aoh_lo_rx_ptr
     n_flight <= at_byte;
   end
 
-  // Interpret V1V2 at V2, keep V1, and move the marks at V3
+  // Interpret V1V2 at V2, keep V1, and move the marks at V2 or V3
   aoh_lo_rx_ptr_fsm u_fsm (
       .current      (n_flight.entry.fsm),
       .v1           (n_flight.entry.v1),
@@ -323,6 +323,14 @@ module aoh_lo_rx_ptr
       entry_next.pend_dec = accept_dec;
       entry_next.inc_total = n_flight.entry.inc_total + pje_total_t'(accept_inc);
       entry_next.dec_total = n_flight.entry.dec_total + pje_total_t'(accept_dec);
+    end
+
+    // Place the VC at a new offset from the byte after its V2. An accepted offset always
+    // leaves the VT in NORM, and the offset is taken from the word to keep the path short.
+    if (v2_cycle && accept_offset) begin
+      entry_next.mark_offset = voff_t'({n_flight.entry.v1[1:0], n_data});
+      entry_next.mark_ok = 1'b1;
+      entry_next.mark_inc = 1'b0;
     end
     if (v3_cycle) begin
       entry_next.mark_offset = voff_t'(n_flight.entry.fsm.active);

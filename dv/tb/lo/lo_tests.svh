@@ -274,6 +274,34 @@
     expect_seen(lop_records > vts_in_lane() * 2, "LOP-V from NDF");
   endtask
 
+  // New offsets accepted at V2, from NDF and from three equal new pointers, with the old or the
+  // new offset in the V2 frame
+  task automatic test_ndf_v2();
+    int pf = geo.per_frame;
+    int old_ptr[8] = '{5, pf + 20, 3, pf - 1, 2 * pf + 5, 3 * pf + 10, 12, pf + 3};
+    int new_ptr[8] = '{pf + 30, 10, pf - 4, 0, 3 * pf + 7, pf / 2, 2 * pf + 3, pf - 2};
+    bit by_ndf[8] = '{1, 1, 1, 1, 1, 0, 0, 1};
+    pick_targets(8);
+    foreach (targets[k]) begin
+      int v = targets[k];
+      int b = new_ptr[k];
+      tx_ptr[v] = old_ptr[k];
+      tx_word[v] = {4'b0110, geo.ss, 10'(tx_ptr[v])};
+      while (!by_ndf[k] && (vote(b, old_ptr[k], vote_8of10, 1) || vote(b, old_ptr[k], vote_8of10, 0)))
+        b++;
+      $display("VT %0d: offset %0d to %0d by %s", v, old_ptr[k], b,
+               by_ndf[k] ? "NDF" : "three new pointers");
+      at(v, WARM, by_ndf[k] ? E_NDF : E_NEW, b);
+      if (k == 7) at(v, WARM + 4, E_NDF, old_ptr[k]);
+    end
+    bring_up();
+    wait_until_mf(WARM - 1);
+    check_targets();
+    wait_until_mf(WARM + 8);
+    check_targets();
+    expect_seen(records_seen > vts_in_lane() * 8, "records after the new offsets");
+  endtask
+
   // Alternating AIS and normal V1V2, AIS-V, and invalid pointers
   task automatic test_lop_alt();
     pick_targets(8);
@@ -709,6 +737,7 @@
       "cfg_tables": test_cfg_tables();
       "ptr_move": test_ptr_move();
       "ndf": test_ndf();
+      "ndf_v2": test_ndf_v2();
       "lop_alt": test_lop_alt();
       "vote": test_vote();
       "bip2": test_bip2();

@@ -190,7 +190,6 @@ module tb_lo;
   bit pend_norm[VTS];
   int pend_active[VTS];
   int pend_adj[VTS];
-  bit pend_new[VTS];
   bit place_norm[VTS];
   int place_active[VTS];
   int place_adj[VTS];
@@ -845,13 +844,15 @@ module tb_lo;
           tx_plan(v);
           data = tx_word[v][15:8];
         end
-        1: data = tx_word[v][7:0];
-        2: begin
+        1: begin
+          data = tx_word[v][7:0];
           if (tx_adj[v] == NEW) begin
             tx_ptr[v] = tx_new_ptr[v];
-            tx_cnt[v] = mod(geo.per_frame - tx_ptr[v], geo.vc_bytes);
+            tx_cnt[v] = mod(-tx_ptr[v], geo.vc_bytes);
             tx_cnt_ok[v] = 1;
           end
+        end
+        2: begin
           if (tx_adj[v] == DEC) begin
             tx_ptr[v] = (tx_ptr[v] == 0) ? geo.max_offset : tx_ptr[v] - 1;
             tx_vc_byte(v, f, b, data);
@@ -1111,7 +1112,13 @@ module tb_lo;
             pend_norm[v] = res.state == P_NORM;
             pend_active[v] = res.active;
             pend_adj[v] = res.inc ? INC : res.dec ? DEC : NONE;
-            pend_new[v] = res.new_offset;
+            // Place a new offset from the byte after this V2, an adjustment from V3
+            if (res.new_offset) begin
+              place_norm[v] = 1;
+              place_active[v] = res.active;
+              place_adj[v] = NONE;
+              vc_missed[v] = 1;
+            end
             if (res.inc) pje_inc[v]++;
             if (res.dec) pje_dec[v]++;
             build_record(v, 0, res.inc, res.dec);
@@ -1123,7 +1130,6 @@ module tb_lo;
             place_norm[v] = pend_norm[v];
             place_active[v] = pend_active[v];
             place_adj[v] = pend_adj[v];
-            if (pend_new[v]) vc_missed[v] = 1;
             pend[v] = 0;
           end else place_adj[v] = NONE;
           if (place_norm[v] && place_adj[v] == DEC) begin
