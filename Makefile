@@ -19,7 +19,7 @@ endif
 
 # The macro build maps large arrays to the ASAP7 RAM macros and simulates their models
 MACRO_ARGS  := +define+AOH_MACROS -f dv/macros/macros.f
-MACRO_UNITS := bermon esgen hopoh hoptr txoh xc
+MACRO_UNITS := bermon esgen hopoh hoptr lo txoh xc
 BUILD_ARGS  := $(if $(filter macros,$(BUILD)),$(MACRO_ARGS))
 
 BUILDS    := default nolo noxc
