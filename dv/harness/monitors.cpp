@@ -303,12 +303,12 @@ void TxMonitor::word(const uint8_t data[kLanes]) {
 }
 
 void TxMonitor::violation(Port& state, int port, int slot, const char* what) {
-  ++state.stats.pointer_violations;
-  if (!first_error.empty()) return;
   char text[160];
   std::snprintf(text, sizeof text, "port %d slot %d frame %llu: %s", port, slot,
                 static_cast<unsigned long long>(state.frame), what);
-  first_error = text;
+  if (++violations_ <= 8) std::printf("tx line: %s\n", text);
+  ++state.stats.pointer_violations;
+  if (first_error.empty()) first_error = text;
 }
 
 void TxMonitor::pointer(Port& state, int port, int p, uint8_t h1, uint8_t h2) {
@@ -356,7 +356,8 @@ void TxMonitor::pointer(Port& state, int port, int p, uint8_t h1, uint8_t h2) {
       if (ndf == kNdfNew || ++group.candidate_count >= 2) {
         group.locked = true;
         group.offset = value;
-        group.last_adjust = 0;
+        group.last_adjust = ndf == kNdfNew ? state.frame + 1 : 0;
+        group.last_ndf = ndf == kNdfNew;
         if (ndf == kNdfNew) ++state.stats.new_pointers;
       }
     } else {
@@ -377,6 +378,7 @@ void TxMonitor::pointer(Port& state, int port, int p, uint8_t h1, uint8_t h2) {
     ++state.stats.new_pointers;
     group.offset = value;
     group.last_adjust = state.frame + 1;
+    group.last_ndf = true;
     for (int member : members_[port][group_of_[port][p]]) payload.disturb(member, state.frame);
     return;
   }
@@ -388,8 +390,16 @@ void TxMonitor::pointer(Port& state, int port, int p, uint8_t h1, uint8_t h2) {
 
   const int flipped = value ^ group.offset;
   if (flipped == kIBits || flipped == kDBits) {
-    if (group.last_adjust && state.frame < group.last_adjust + 3) violation(state, port, slot, "adjustments closer than four frames");
+    // No increment or decrement in the 3 frames after an increment, a decrement or an NDF
+    if (group.last_adjust && state.frame < group.last_adjust + 3) {
+      char text[96];
+      std::snprintf(text, sizeof text, "%s %llu frames after %s", flipped == kIBits ? "increment" : "decrement",
+                    static_cast<unsigned long long>(state.frame + 1 - group.last_adjust),
+                    group.last_ndf ? "an NDF" : "an adjustment");
+      violation(state, port, slot, text);
+    }
     group.last_adjust = state.frame + 1;
+    group.last_ndf = false;
     if (flipped == kIBits) {
       group.inc = true;
       ++state.stats.increments;

@@ -164,6 +164,7 @@ class TxMonitor {
     bool inc = false;
     bool dec = false;
     uint64_t last_adjust = 0;
+    bool last_ndf = false;
   };
 
   struct Port {
@@ -204,6 +205,7 @@ class TxMonitor {
   std::vector<std::vector<int>> rank_of_;
   std::vector<std::vector<std::vector<int>>> members_;
   std::vector<Port> ports_;
+  uint64_t violations_ = 0;
 };
 
 // Collects the drop bus per slot and checks its payload order.
