@@ -26,11 +26,6 @@ constexpr uint16_t kBreak = 0x200;
 // Pairing window between a receive B2 check and a transmit M1 insertion
 constexpr double kReiWindowNs = 5000.0;
 
-// Elastic store levels of the pointer generator (reset values)
-constexpr int64_t kStoreIncLevel = 5;
-constexpr int64_t kStoreDecLevel = 11;
-constexpr uint64_t kStoreSpacing = 3;
-
 // A byte reaches the elastic store's fill 2 + 3 cycles after the framer's output word
 // (rxline, hoptr), one edge to take it from the store's input, and 5 tx_clk cycles of
 // the crossing. A head decides from the fill 3 + 48 + 51 tx_clk cycles before its H1
@@ -505,6 +500,7 @@ void Model::axi(bool write, uint32_t addr, uint32_t data, int resp, uint64_t tx_
   if (!write && resp == 0 && region == AOH_REGION_BERMON) pm_->read(addr & 0xffff, data, now);
   if (!write && resp == 0 && region == AOH_REGION_BERMON) sncp_->state_read(addr & 0xffff, data, now);
   if (write && resp == 0 && region == AOH_REGION_TXOH) sncp_->txoh_write(addr & 0xffff, data, tx_cycle);
+  if (write && resp == 0 && region == AOH_REGION_PTRGEN) store_levels(addr & 0xffff, data);
   if (region == AOH_REGION_XC && resp != 3) sncp_->axi(write, addr & 0xffff, data, resp, tx_cycle);
   if (!write && resp == 0) counter_read(addr, data, now);
   if (!write && resp == 0) configuration_read(addr, data);
@@ -1167,6 +1163,13 @@ void Model::match_row(int slot) {
   sncp_->payload_seen(slot, matches);
 }
 
+// Follow the levels and the spacing of the pointer generator, whose spacing acts as 3 below 3
+void Model::store_levels(uint32_t offset, uint32_t data) {
+  if (offset == AOH_PTRGEN_INC_LEVEL) store_inc_level_ = data & 0x1F;
+  if (offset == AOH_PTRGEN_DEC_LEVEL) store_dec_level_ = data & 0x1F;
+  if (offset == AOH_PTRGEN_MIN_SPACING) store_spacing_ = std::max<uint64_t>(data & 0xF, 3);
+}
+
 void Model::store_decision(int port, int slot) {
   // Run an ideal store for the head with the default levels of the pointer generator.
   // It decides at the block's decision point, from the bytes the block's store holds then.
@@ -1201,7 +1204,7 @@ void Model::store_decision(int port, int slot) {
   if (!store.synced) {
     if (!(sent & (kSlotInc | kSlotDec))) return;
     store.synced = true;
-    store.fill = (sent & kSlotDec) ? kStoreDecLevel + arrived - 784 : kStoreIncLevel + arrived - 782;
+    store.fill = (sent & kSlotDec) ? store_dec_level_ + arrived - 784 : store_inc_level_ + arrived - 782;
     store.since = 1;
   } else {
     store.fill += arrived - 783 - store.last;
@@ -1213,11 +1216,11 @@ void Model::store_decision(int port, int slot) {
 
   // Decide this frame
   store.last = 0;
-  if (store.since > kStoreSpacing && store.fill >= kStoreDecLevel) {
+  if (store.since > store_spacing_ && store.fill >= store_dec_level_) {
     store.dec++;
     store.since = 0;
     store.last = 1;
-  } else if (store.since > kStoreSpacing && store.fill <= kStoreIncLevel) {
+  } else if (store.since > store_spacing_ && store.fill <= store_inc_level_) {
     store.inc++;
     store.since = 0;
     store.last = -1;

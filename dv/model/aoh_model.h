@@ -94,6 +94,7 @@ class Model {
   void transmit_h1(int port, int slot, double h1_ns, uint16_t word, bool late);
   void sweep_report(std::ostream& out);
   void check_actions(double now);
+  void store_levels(uint32_t offset, uint32_t data);
   void store_decision(int port, int slot);
   void configuration_write(uint32_t offset, uint32_t data);
   void add_count(int port, int slot, CountKind kind, int value);
@@ -342,6 +343,9 @@ class Model {
     uint64_t dut_dec = 0;
   };
   StoreModel stores_[aoh::kSlots];
+  int64_t store_inc_level_ = 5;
+  int64_t store_dec_level_ = 11;
+  uint64_t store_spacing_ = 3;
   std::vector<StoreModel> retired_stores_;
   uint16_t tx_slot_flags_[aoh::kSlots] = {};
   bool tx_lop_[aoh::kSlots] = {};
