@@ -409,7 +409,7 @@ void Model::trace_read(int slot, int first, uint32_t value, double now) {
 // Check the RDI code of an add head's G1 against the action of the same receive slot
 void Model::transmit_g1(int port, int slot, uint8_t value) {
   const double now = tx_time(tx_cycle_);
-  if (!sncp_->local(slot, tx_cycle_)) {
+  if (!sncp_->adding(slot, tx_cycle_)) {
     tx_g1_local_ns_[slot] = 0.0;
     return;
   }

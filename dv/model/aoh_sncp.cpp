@@ -885,6 +885,13 @@ bool SncpModel::local(int slot, uint64_t tx_cycle) const {
   return slot_mode_[aoh::head_slot(slot, config_)] != AOH_TXOH_MODE_THROUGH;
 }
 
+// A slot that has been in add mode for 3 frames, so that its head generates G1
+bool SncpModel::adding(int slot, uint64_t tx_cycle) const {
+  const uint64_t written = mode_written_[slot];
+  if (written != 0 && tx_cycle < written + 3ull * aoh::kCyclesPerFrame) return false;
+  return slot_mode_[aoh::head_slot(slot, config_)] == AOH_TXOH_MODE_ADD;
+}
+
 // Every member of an add group asks for add bytes, and a through slot never does
 void SncpModel::add_frame(int port, uint64_t tx_cycle) {
   for (int p = 0; p < config_.sts_per_port(); p++) {

@@ -49,6 +49,7 @@ class SncpModel {
   void add_request(uint16_t spe, uint32_t tag);
   void add_frame(int port, uint64_t tx_cycle);
   bool local(int slot, uint64_t tx_cycle) const;
+  bool adding(int slot, uint64_t tx_cycle) const;
 
   // Source of an output slot in the current transmit frame
   int source(int slot) const;
