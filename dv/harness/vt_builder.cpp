@@ -93,7 +93,11 @@ void VtBuilder::apply(const ScenarioEvent& event) {
 
 uint8_t VtBuilder::vc_byte(Vt& vt, int index) {
   uint8_t value;
-  if (index < 0 || index >= shape_.vc_bytes()) {
+  if (index < 0) {
+    // Fill the bytes before the first V5 at a new pointer with payload, so that a
+    // receiver that takes one of them as V5 counts its REI-V and BIP-2 bits
+    value = vt_payload(static_cast<int>(&vt - vts_.data()), vt.vc, 1000 + vt.gap++);
+  } else if (index >= shape_.vc_bytes()) {
     value = 0;
   } else if (index == 0) {
     // Close the previous VC into BIP-2 and start the next one
@@ -146,9 +150,14 @@ uint8_t VtBuilder::v_byte(Vt& vt, int frame) {
       return vt.ais_now ? 0xFF : vt.v1;
     }
     case 1:
+      // Place the VC at a new pointer from the byte after V2
+      if (vt.move_now == Move::ndf) {
+        vt.pointer = vt.next_pointer;
+        vt.index = -1;
+      }
       return vt.ais_now ? 0xFF : vt.v2;
     case 2: {
-      // Apply the move of this multiframe from V3 on
+      // Apply the justification of this multiframe from V3 on
       uint8_t value = 0x00;
       const int count = shape_.vc_bytes();
       if (vt.move_now == Move::inc) {
@@ -156,9 +165,6 @@ uint8_t VtBuilder::v_byte(Vt& vt, int frame) {
       } else if (vt.move_now == Move::dec) {
         vt.pointer = (vt.pointer + count - 1) % count;
         if (vt.index >= 0) value = vc_byte(vt, ++vt.index);
-      } else if (vt.move_now == Move::ndf) {
-        vt.pointer = vt.next_pointer;
-        vt.index = -1;
       }
       return vt.ais_now ? 0xFF : value;
     }

@@ -49,6 +49,7 @@ class VtBuilder {
 
     // VC stream
     int index = -1;
+    int gap = 0;
     uint32_t vc = 0;
     uint8_t parity = 0;
     int bip2 = 0;
