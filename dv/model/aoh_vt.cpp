@@ -252,11 +252,22 @@ void VtModel::vt_byte(Slot& slot, int round, int c, int row, uint8_t byte, Slot:
         if (vt.step.inc) vt.pje_inc++;
         if (vt.step.dec) vt.pje_dec++;
         if (vt.step.inc || vt.step.dec) vt.pje.push_back({rx_cycle, static_cast<uint32_t>(vt.pje_inc | vt.pje_dec << 16)});
+
+        // Place V5 from the next byte at an offset accepted here, by NDF or by the third new pointer
+        if (vt.step.ndf && vt.pointer.state() == PtrState::norm) {
+          vt.pending = false;
+          if (!vt.active_norm || vt.pointer.offset() != vt.active_offset) {
+            vt.vc_ok = false;
+            vt.vc_started = false;
+          }
+          vt.active_offset = vt.pointer.offset();
+          vt.active_norm = true;
+        }
         record(place.vt, false, rx_cycle);
       }
       vt.v1_ok = false;
     } else if (frame == 2) {
-      // Place V5 from here with the state of the last interpreted V2
+      // Place V5 from here after a justification or a state other than NORM
       vt.stuff_now = false;
       if (vt.pending) {
         vt.pending = false;

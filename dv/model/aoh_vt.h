@@ -75,7 +75,7 @@ class VtModel {
     uint8_t v1 = 0;
     int size_bits = 0;
 
-    // Placement of V5, taken at V3
+    // Placement of V5, taken at V2 for a new offset and at V3 otherwise
     bool pending = false;
     PtrStep step;
     int active_offset = 0;
