@@ -961,6 +961,7 @@ void Harness::tx_edge(uint8_t sdcc_ready, uint8_t ldcc_ready) {
     tx_reset_check_ = false;
     regs_.configure(options_.reset_values);
     vt_agent_.configure();
+    if (options_.vt_tables && !vt_agent_.tables_started()) vt_agent_.check_tables();
   }
 
   // Offer DCC bytes on every port, two of three cycles
@@ -1118,6 +1119,8 @@ int Harness::run() {
   for (int port = 0; port < config_.ports(); ++port) b3_total += regs_.totals(port).b3;
   if (config_.ber == 0 && config_.events.empty() && b3_total)
     fail("B3 counts read " + std::to_string(b3_total) + " violations on a line without errors");
+  if (options_.vt_tables && !vt_agent_.tables_error().empty()) fail("VT tables: " + vt_agent_.tables_error());
+  else if (options_.vt_tables && !vt_agent_.tables_done()) fail("VT tables: the check did not finish");
   if (options_.reset_values) {
     std::printf("registers: %" PRIu64 " reset values read, %" PRIu64 " wrong%s%s\n", regs_.reset_reads,
                 regs_.reset_wrong, regs_.first_reset_error.empty() ? "" : ", first: ",

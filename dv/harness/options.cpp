@@ -245,7 +245,7 @@ std::string usage() {
   return "usage: aoh_sim [--ports 4x192|1x768] [--std sonet,sdh,...] [--frames N] [--ber X] [--seed N]\n"
          "               [--map LIST] [--ppm RX,TX] [--rx-phase WORD,...] [--scenario NAME|random] [--port N] [--sts N]\n"
          "               [--vote 8of10|majority,...] [--pm-frames N] [--progress N] [--quiet]\n"
-         "               [--pointer OFFSET] [--reset-values]\n"
+         "               [--pointer OFFSET] [--reset-values] [--vt-tables]\n"
          "               [--lo PORT:STS48 [--lo-alarm]] [--coverage FILE] [--trace-slot SLOT]\n";
 }
 
@@ -286,6 +286,7 @@ Options parse_options(int argc, char** argv) {
     else if (name == "--scenario-dir") options.scenario_dir = value();
     else if (name == "--quiet") options.quiet = true;
     else if (name == "--reset-values") options.reset_values = true;
+    else if (name == "--vt-tables") options.vt_tables = true;
     else if (name == "--pointer") {
       config.pointer = std::stoi(value());
       if (config.pointer < 0 || config.pointer >= kOffsets) throw std::runtime_error("--pointer must be 0 to 782");

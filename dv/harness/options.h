@@ -18,6 +18,7 @@ struct Options {
   uint64_t progress_frames = 8;
   bool quiet = false;
   bool reset_values = false;
+  bool vt_tables = false;
   bool frames_given = false;
   bool std_given = false;
 };

@@ -14,6 +14,19 @@ namespace {
 const uint32_t kLo = AOH_REGION_BASE(AOH_REGION_LO);
 const uint32_t kAlarm = AOH_REGION_BASE(AOH_REGION_ALARM);
 const uint32_t kBermon = AOH_REGION_BASE(AOH_REGION_BERMON);
+const uint32_t kLoTx = AOH_REGION_BASE(AOH_REGION_LO_TX);
+
+// Per-VT entries written by the table check, every defined field used
+uint32_t rx_entry(int vt) {
+  return static_cast<uint32_t>((vt * 5 + 2) & 7) | static_cast<uint32_t>((vt * 29 + 3) & 0xFF) << 8 |
+         static_cast<uint32_t>(vt & 1) << 16;
+}
+
+uint32_t tx_entry(int vt) {
+  return static_cast<uint32_t>(vt % 104) | static_cast<uint32_t>((vt * 3 + 1) & 7) << 8 |
+         static_cast<uint32_t>((vt >> 1) & 1) << 11 | static_cast<uint32_t>((vt * 17 + 5) & 0xFF) << 12 |
+         static_cast<uint32_t>(vt % 3) << 20;
+}
 
 }  // namespace
 
@@ -110,6 +123,73 @@ void VtAgent::final_reads() {
     }
   }
   for (int round = 0; round < kRounds; ++round) read(kLo + AOH_LO_SLOT_MF(round));
+}
+
+void VtAgent::check_tables() {
+  tables_started_ = true;
+  table_vts_ = {0, 1, 27, 28, 1343, static_cast<int>(2 + (config_.seed * 0x9E3779B97F4A7C15ull >> 33) % 1341)};
+  std::printf("VT tables: waiting for the clearing sweeps, then VTs");
+  for (int vt : table_vts_) std::printf(" %d", vt);
+  std::printf("\n");
+
+  // Read BUILD first, which also tells the model that regions 9 and 15 exist
+  axi_.read(AOH_REGION_BASE(AOH_REGION_CSR) + AOH_CSR_BUILD, [this](const AxiAccess& access) {
+    if (access.resp != 0 || !(access.data & AOH_CSR_BUILD_HAS_LO)) {
+      tables_error_ = "BUILD does not show the low-order unit";
+      return;
+    }
+    wait_for_sweeps();
+  });
+}
+
+// Poll LO_STATUS and TX_STATUS until neither shows CLEARING
+void VtAgent::wait_for_sweeps() {
+  axi_.read(kLo + AOH_LO_STATUS, [this](const AxiAccess& rx) {
+    axi_.read(kLoTx + AOH_LO_TX_STATUS, [this, rx](const AxiAccess& tx) {
+      const bool clearing = (rx.data | tx.data) & AOH_LO_ST_CLEARING;
+      if (rx.resp == 3 || tx.resp == 3) {
+        tables_error_ = "LO_STATUS or TX_STATUS answered DECERR";
+        return;
+      }
+      if (rx.resp != 0 || tx.resp != 0 || clearing) {
+        wait_for_sweeps();
+        return;
+      }
+      std::printf("VT tables: LO_STATUS 0x%03x and TX_STATUS 0x%03x, sweeps done at tx cycle %" PRIu64 "\n", rx.data,
+                  tx.data, tx.done);
+      table_reads("after the sweeps", false);
+      for (int vt : table_vts_) {
+        write(kLo + AOH_LO_VT(AOH_LO_VT_CFG, vt), rx_entry(vt));
+        write(kLoTx + AOH_LO_VT(AOH_LO_TX_VT_CFG, vt), tx_entry(vt));
+      }
+      table_reads("after the writes", true);
+      axi_.read(kLo + AOH_LO_STATUS, [this](const AxiAccess&) {
+        tables_done_ = true;
+        std::printf("VT tables: %" PRIu64 " reads, %" PRIu64 " wrong%s%s\n", table_reads_, table_wrong_,
+                    tables_error_.empty() ? "" : ", first: ", tables_error_.c_str());
+      });
+    });
+  });
+}
+
+void VtAgent::table_reads(const char* when, bool written) {
+  for (int vt : table_vts_) {
+    expect(kLo + AOH_LO_VT(AOH_LO_VT_CFG, vt), written ? rx_entry(vt) : 0x001u, when);
+    expect(kLoTx + AOH_LO_VT(AOH_LO_TX_VT_CFG, vt), written ? tx_entry(vt) : 0x100u, when);
+  }
+}
+
+void VtAgent::expect(uint32_t addr, uint32_t want, const char* when) {
+  axi_.read(addr, [this, want, when](const AxiAccess& access) {
+    ++table_reads_;
+    if (access.resp == 0 && access.data == want) return;
+    ++table_wrong_;
+    char text[160];
+    std::snprintf(text, sizeof text, "0x%05x reads 0x%08x response %d %s, expected 0x%08x", access.addr, access.data,
+                  access.resp, when, want);
+    if (table_wrong_ <= 8) std::printf("VT tables: %s\n", text);
+    if (tables_error_.empty()) tables_error_ = text;
+  });
 }
 
 void VtAgent::print_summary() const {
