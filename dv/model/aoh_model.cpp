@@ -1287,6 +1287,13 @@ void Model::transmit_frame(int port, const FrameRecord& record) {
     }
     tx_slot_flags_[slot] |= record.slot_flags[slot];
     tx_lop_[slot] = record.slot_flags[slot] & kSlotLop;
+
+    // Restart the spacing of the source of a through head that sent NDF, as a justification
+    // of the source in this frame would. Its decision for the frame has been made by now.
+    const int source = source_of(slot);
+    if ((record.slot_flags[slot] & kSlotNdf) && sncp_->through(slot) && source >= 0 && source < aoh::kSlots &&
+        stores_[source].synced)
+      stores_[source].since = 0;
   }
 
   // Step the selectors for the frame that starts now

@@ -892,6 +892,8 @@ bool SncpModel::adding(int slot, uint64_t tx_cycle) const {
   return slot_mode_[aoh::head_slot(slot, config_)] == AOH_TXOH_MODE_ADD;
 }
 
+bool SncpModel::through(int slot) const { return slot_mode_[aoh::head_slot(slot, config_)] == AOH_TXOH_MODE_THROUGH; }
+
 // Every member of an add group asks for add bytes, and a through slot never does
 void SncpModel::add_frame(int port, uint64_t tx_cycle) {
   for (int p = 0; p < config_.sts_per_port(); p++) {

@@ -50,6 +50,7 @@ class SncpModel {
   void add_frame(int port, uint64_t tx_cycle);
   bool local(int slot, uint64_t tx_cycle) const;
   bool adding(int slot, uint64_t tx_cycle) const;
+  bool through(int slot) const;
 
   // Source of an output slot in the current transmit frame
   int source(int slot) const;
