@@ -198,9 +198,9 @@ passed 237 jobs in 6,269 CPU s, and its two-slot replay gave 3,138 s
    * - Other scenarios
      - ``sncp_sf``, ``sncp_sd_hold``, ``sncp_snapshot``, ``lo_vt15`` with
        ``--lo-alarm`` (seed 63), ``path_defects`` (36 frames, seed 51), of
-       the per-slot table runs below the M1 run without errors, and
+       the per-slot table runs below the M1 run without errors,
        ``ndf_lead_port`` and ``los_b3``, which hold the two faults of random
-       seed 212
+       seed 212, ``spacing_swap`` and ``lo_ndf_v2``
      - ``ais_timing_sweep``, ``directed_ptr``, ``rx_dec_h3``, ``sncp_group``,
        ``sncp_los_revert``, ``lo_tu12`` with ``--lo-alarm`` (seed 64),
        ``lo_vt15`` and ``lo_tu12`` without ``--lo-alarm`` (seeds 61 and 62),
@@ -334,12 +334,40 @@ fails the end-of-run reads of ``B3_COUNT``. Three frames of LOS give no OOF on
 SDH, and the run ends 5 frames after LOS, when the slots of port 3 have left
 AIS on the drop bus and the transmit side.
 
+``spacing_swap`` (SONET, +100,−100 ppm, 18 frames) checks that no output head
+justifies within 3 frames after an NDF that the transmit overhead unit makes
+when the head's source or mode changes. ``INC_LEVEL`` 7 and ``DEC_LEVEL`` 9,
+written at frame 3, keep most heads justifying whenever the spacing allows.
+The map writes of frame 5 and the swap of frame 6 rotate outputs 1 to 24 of
+port 0 by one input and exchange STS-1 #25 of ports 0 and 1, and outputs 1 to 8
+of port 3 become SNCP groups protected by the same slots of port 2. Far-end
+increments on port 0 (frame 8) and decrements on port 1 (frame 9) move the
+fill of every head of those ports. AIS-P on the working inputs of port 3 from
+frame 8 switches the selectors to port 2, whose sources get far-end decrements
+at frame 12. Slots 40 to 47 of port 2 are unequipped from frame 6 and through
+again from frame 9, and their sources get far-end decrements at frame 10.
+Every change sends NDF at its head, and the hold-off check of the transmit
+monitor ("Clock offset runs") and the model's payload check judge the frames
+after it. The run took 73 CPU seconds.
+
 Clock offset runs
 -----------------
 
+The transmit monitor of the harness interprets the pointer of every output head
+as a far end would. An increment or decrement must come at least 4 frames after
+the head's previous increment, decrement or NDF, whether that NDF moved a locked
+pointer or was the first pointer after AIS-P, a framing loss or a regroup. This
+is the pointer generator rule of G.707 and GR-253, so it holds for every run
+and every value of ``MIN_SPACING``, and the run fails with a line such as
+``port 0 slot 0 frame 9: increment 3 frames after an NDF``. The first eight
+violations are printed as they happen.
+
 The model follows the justifications of every head with an ideal elastic store
-that uses the reset values of ``INC_LEVEL``, ``DEC_LEVEL`` and ``MIN_SPACING``.
-It decides where the block decides, 102 ``tx_clk`` cycles before the head's H1
+that uses the ``INC_LEVEL``, ``DEC_LEVEL`` and ``MIN_SPACING`` written in the
+run, or their reset values. An NDF sent by a through head restarts the spacing
+of the head's source as a justification of the source in that frame would, so
+a source that also feeds its own output is held off there too. The store
+decides where the block decides, 102 ``tx_clk`` cycles before the head's H1
 is on ``tx_data`` (3 in the pointer generator, 48 in the cross-connect and 51 in
 the transmit overhead unit), and counts only the receive bytes that are in the
 store then. A byte counts 9 or 10 ``rx_clk`` cycles after its line word (the
@@ -788,9 +816,10 @@ of the lane (the VT number of the lo section).
      - Pointer offset with bits 9 and 8 set, out of range and never an
        increment or decrement.
    * - ``ndf N``, ``inc``, ``dec``
-     - One new pointer with NDF, or one justification. Keep the pointer away
-       from the V3 frame boundary (offsets 25 and 26, or 34 and 35) for a
-       justification.
+     - One new pointer with NDF, or one justification. The VC is placed at
+       ``N`` from the byte after that V2, and the bytes before its first V5
+       carry payload. Keep the pointer away from the V3 frame boundary
+       (offsets 25 and 26, or 34 and 35) for a justification.
    * - ``label L``, ``rdi on``, ``rei on``, ``rfi on``
      - V5 fields of every following V5.
    * - ``bip2 N [B]``
@@ -806,7 +835,10 @@ of the lane (the VT number of the lo section).
 The model takes the lane's receive bytes from its own line model and runs the
 lo section on them: the multiframe from the head's H4 with the LOM rule of the
 hopoh section, V1V2 with the pointer rules of the hoptr section per
-multiframe, V5 placement from V3, BIP-2 over complete VCs, REI-V, RFI-V,
+multiframe, V5 placement from the byte after V2 for a new offset (NDF, the
+third equal new pointer, or the V2 at which the VT reaches NORM) and from V3
+for a justification or a state other than NORM, BIP-2 over complete VCs,
+REI-V, RFI-V,
 label, RDI-V and ERDI-V with their persistence, one record per VT and
 multiframe, and the action of each record. It then checks:
 
@@ -844,6 +876,10 @@ lane's slots, because the model compares their bytes.
    * - ``lo_tu12``
      - The same on TU-12 on lane 9 (``--std sdh --lo 2:1``), with VC-AIS and
        RDI-V in addition and LOM of one VC-4 (63 VTs).
+   * - ``lo_ndf_v2``
+     - VT1.5 on lane 6 with ``--lo-alarm``: at frame 16, NDF on nine VTs whose
+       old offset, new offset, both or neither lie in the V2 frame (offsets 0
+       to 25), and PM edges at frames 14 and 26.
 
 ``dv/tests/top.list`` runs each scenario for 36 frames without and with
 ``--lo-alarm``. The persistence rules count multiframes of four frames, so the
@@ -852,6 +888,27 @@ into the run, the labels are accepted about 20 frames later, and LOM clears
 about 5 frames after its H4 is right again. RDI-V on SONET (10 multiframes) and
 TIM-V (3 whole traces, at least 192 frames on SDH) do not fit a short run and
 are not in these scenarios.
+
+``lo_ndf_v2`` (28 frames, seed 65) moves VTs 300 to 305, 308, 310 and 312 with
+NDF. The new offsets are 0, 3, 12, 20 and 25 in the V2 frame and 50, 60, 70 and
+90 outside it, from old offsets of 5 to 66. The model expects ``drop_v5`` on
+the V5 at the new offset from the byte after the V2 that carries the NDF, and
+no mark on the byte at the old offset. No BIP-2 error or REI-V bit is sent, so
+``VT_EBC`` of the second from frame 14 to 26 must read 0 for every moved VT.
+That second holds the record after the NDF multiframe, which counts its V5
+bytes. The run took 101 CPU seconds.
+
+``--vt-tables`` checks the per-VT configuration tables at the ports, with or
+without a lane enabled. After the configuration the harness reads ``BUILD``
+and polls ``LO_STATUS`` and ``TX_STATUS`` until neither shows ``CLEARING``. It
+then reads ``VT_CFG`` and ``TX_VT_CFG`` of VTs 0, 1, 27, 28, 1,343 and one VT
+drawn from the seed, which must answer OKAY with the reset values 0x001 and
+0x100, writes a value into every defined field of each entry, different for
+each VT, and reads the entries back. A wrong word, an error response or a check
+that has not ended by the end of the run fails it. The ``macros`` run of
+``dv/tests/top.list`` (16 frames, seed 33) carries the option, so the RAM macro
+build of the tables is checked in ``make regress``. That run took 105 CPU
+seconds.
 
 Path overhead defects
 ---------------------
