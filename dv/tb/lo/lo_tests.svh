@@ -166,6 +166,59 @@
     check_status_reg();
   endtask
 
+  // VT_CFG and TX_VT_CFG read back after both sweeps and after writes
+  task automatic test_cfg_tables();
+    int vts[6] = '{0, 1, 27, 28, VTS - 1, 0};
+    logic [31:0] got;
+    logic [31:0] lo_status;
+    logic [31:0] tx_status;
+    vts[5] = int'($urandom_range(2, VTS - 2));
+    $display("tables of VTs %0d, %0d, %0d, %0d, %0d and %0d", vts[0], vts[1], vts[2], vts[3],
+             vts[4], vts[5]);
+
+    // Wait for both sweeps to end
+    lo_status = 32'h4;
+    tx_status = 32'h4;
+    while (lo_status[2] !== 1'b0 || tx_status[2] !== 1'b0) begin
+      wait_cycles(100);
+      wait_quiet(8);
+      reg_read(R_LO_STATUS, lo_status);
+      bus(1, 0, R_TX_STATUS, '0, 8, tx_status);
+    end
+    $display("sweeps ended by cycle %0d", now);
+
+    // Read the reset values
+    foreach (vts[i]) begin
+      wait_quiet(12);
+      reg_expect(R_VT_CFG + 4 * vts[i], '1, 32'h001, $sformatf("VT_CFG of VT %0d after the sweep",
+                                                               vts[i]));
+      bus(1, 0, R_TX_VT_CFG + 4 * vts[i], '0, 8, got);
+      if (got !== 32'h100)
+        fail($sformatf("TX_VT_CFG of VT %0d after the sweep read 0x%08h, expected 0x00000100",
+                       vts[i], got));
+    end
+
+    // Write a distinct value to every entry, then read them all back
+    foreach (vts[i]) begin
+      logic [31:0] rx_value = (32'h0001_2305 + 32'h0000_1101 * i) & 32'h0001_FF07;
+      logic [31:0] tx_value = (32'h0012_3456 + 32'h0001_1111 * i) & 32'h003F_FFFF;
+      write_vt_cfg(vts[i], rx_value[2:0], rx_value[15:8], rx_value[16]);
+      bus(1, 1, R_TX_VT_CFG + 4 * vts[i], tx_value, 8, got);
+    end
+    foreach (vts[i]) begin
+      logic [31:0] rx_value = (32'h0001_2305 + 32'h0000_1101 * i) & 32'h0001_FF07;
+      logic [31:0] tx_value = (32'h0012_3456 + 32'h0001_1111 * i) & 32'h003F_FFFF;
+      wait_quiet(12);
+      reg_expect(R_VT_CFG + 4 * vts[i], '1, rx_value, $sformatf("VT_CFG of VT %0d after a write",
+                                                                vts[i]));
+      bus(1, 0, R_TX_VT_CFG + 4 * vts[i], '0, 8, got);
+      if (got !== tx_value)
+        fail($sformatf("TX_VT_CFG of VT %0d after a write read 0x%08h, expected 0x%08h", vts[i],
+                       got, tx_value));
+    end
+    $display("read %0d entries of each table twice", $size(vts));
+  endtask
+
   // Increments and decrements, with wraps, the spacing rule and a new pointer
   task automatic test_ptr_move();
     int edge_ptr[4] = '{geo.max_offset, 0, geo.per_frame - 1, geo.per_frame};
@@ -219,6 +272,34 @@
     wait_until_mf(WARM + 25);
     check_targets();
     expect_seen(lop_records > vts_in_lane() * 2, "LOP-V from NDF");
+  endtask
+
+  // New offsets accepted at V2, from NDF and from three equal new pointers, with the old or the
+  // new offset in the V2 frame
+  task automatic test_ndf_v2();
+    int pf = geo.per_frame;
+    int old_ptr[8] = '{5, pf + 20, 3, pf - 1, 2 * pf + 5, 3 * pf + 10, 12, pf + 3};
+    int new_ptr[8] = '{pf + 30, 10, pf - 4, 0, 3 * pf + 7, pf / 2, 2 * pf + 3, pf - 2};
+    bit by_ndf[8] = '{1, 1, 1, 1, 1, 0, 0, 1};
+    pick_targets(8);
+    foreach (targets[k]) begin
+      int v = targets[k];
+      int b = new_ptr[k];
+      tx_ptr[v] = old_ptr[k];
+      tx_word[v] = {4'b0110, geo.ss, 10'(tx_ptr[v])};
+      while (!by_ndf[k] && (vote(b, old_ptr[k], vote_8of10, 1) || vote(b, old_ptr[k], vote_8of10, 0)))
+        b++;
+      $display("VT %0d: offset %0d to %0d by %s", v, old_ptr[k], b,
+               by_ndf[k] ? "NDF" : "three new pointers");
+      at(v, WARM, by_ndf[k] ? E_NDF : E_NEW, b);
+      if (k == 7) at(v, WARM + 4, E_NDF, old_ptr[k]);
+    end
+    bring_up();
+    wait_until_mf(WARM - 1);
+    check_targets();
+    wait_until_mf(WARM + 8);
+    check_targets();
+    expect_seen(records_seen > vts_in_lane() * 8, "records after the new offsets");
   endtask
 
   // Alternating AIS and normal V1V2, AIS-V, and invalid pointers
@@ -653,8 +734,10 @@
         expect_seen(unframed_ais_marks > 0, "AIS-V marks before the multiframe is valid");
       end
       "regs": test_regs();
+      "cfg_tables": test_cfg_tables();
       "ptr_move": test_ptr_move();
       "ndf": test_ndf();
+      "ndf_v2": test_ndf_v2();
       "lop_alt": test_lop_alt();
       "vote": test_vote();
       "bip2": test_bip2();
