@@ -334,7 +334,7 @@ fails the end-of-run reads of ``B3_COUNT``. Three frames of LOS give no OOF on
 SDH, and the run ends 5 frames after LOS, when the slots of port 3 have left
 AIS on the drop bus and the transmit side.
 
-``spacing_swap`` (SONET, +100,−100 ppm, 18 frames) checks that no output head
+``spacing_swap`` (SONET, +100,−100 ppm, 20 frames) checks that no output head
 justifies within 3 frames after an NDF that the transmit overhead unit makes
 when the head's source or mode changes. ``INC_LEVEL`` 7 and ``DEC_LEVEL`` 9,
 written at frame 3, keep most heads justifying whenever the spacing allows.
@@ -343,12 +343,15 @@ port 0 by one input and exchange STS-1 #25 of ports 0 and 1, and outputs 1 to 8
 of port 3 become SNCP groups protected by the same slots of port 2. Far-end
 increments on port 0 (frame 8) and decrements on port 1 (frame 9) move the
 fill of every head of those ports. AIS-P on the working inputs of port 3 from
-frame 8 switches the selectors to port 2, whose sources get far-end decrements
-at frame 12. Slots 40 to 47 of port 2 are unequipped from frame 6 and through
-again from frame 9, and their sources get far-end decrements at frame 10.
+frame 10 switches the selectors to port 2, whose sources get far-end decrements
+at frame 14. Slots 40 to 47 of port 2 are unequipped from frame 9 and through
+again from frame 13, and their sources get far-end decrements at frame 15.
 Every change sends NDF at its head, and the hold-off check of the transmit
 monitor ("Clock offset runs") and the model's payload check judge the frames
-after it. The run took 73 CPU seconds.
+after it. The NDFs of one head must be at least three normal pointers apart,
+because two NDFs three frames apart, with AIS-P or the start-up NDF before
+them, expire the 8-frame LOP window of a far end (hoptr section), after which
+the model rightly finds the payload lost. The run took 73 CPU seconds.
 
 Clock offset runs
 -----------------
