@@ -32,6 +32,11 @@ PNR_CMD ?= $(MAKE) --no-print-directory -f tools/pnr.mk pnr
 # Equivalence of each routed unit netlist with its RTL (make equiv)
 EQUIV_CMD ?= $(MAKE) --no-print-directory -f tools/pnr.mk eqcheck
 
+# Top-level harness with one unit netlist (make sim-netlist): Poppy's Verilator
+# interface takes the Verilator options and the C++ harness. Verilator's own front
+# end did not finish the xc netlist in 50 minutes, where Poppy built it in one.
+NETLIST_VERILATE ?= poppy verilate
+
 # Unit netlists from unknown flops, with the cell models' delays and checks
 # off; {flist} and {top} are filled in per unit (make netlist-reset)
 NETLIST_SIM_CMD ?= poppy sim -nospecify --threads 1 --build-threads 1 -f {flist} --top {top}
