@@ -262,14 +262,14 @@ sim-netlist:
 build/synth/%/netlist.v: $$(shell python3 dv/netlist/netlist.py sources --unit $$*)
 	$(SYNTH_CMD) --units $* || { rm -f $@; exit 1; }
 
-# Compile only after Verilator has ended, because its front end holds about
-# 4 GB for a netlist of 140,000 cells and would hold it through the C++ build.
+# Build the netlist harness with the simulator's Verilator interface, and compile
+# only after its front end has ended, so that its memory is free by then.
 $(NETLIST_BIN): build/synth/$(UNIT)/netlist.v dv/netlist/netlist.py $(RTL_SRC) $(CPP_SRC) $(CPP_HDR) \
                 $(wildcard dv/checkers/*.sv)
 	@mkdir -p $(NETLIST_OUT)
 	python3 dv/netlist/netlist.py harness --unit $(UNIT) --out $(NETLIST_OUT) --checkers $(subst -f ,,$(CHK_FLIST))
 	@echo "sim-netlist: building $(NETLIST_BIN)"
-	$(filter-out --build,$(VERILATOR_SIM)) -Wno-lint -Wno-style -f $(NETLIST_OUT)/files.f $(CPP_SRC) \
+	$(NETLIST_VERILATE) $(filter-out verilator --build,$(VERILATOR_SIM)) -Wno-lint -Wno-style -f $(NETLIST_OUT)/files.f $(CPP_SRC) \
 	  $(SIM_CFLAGS) \
 	  -Mdir $(NETLIST_OUT)/obj -o $(CURDIR)/$(NETLIST_BIN) > $(NETLIST_OUT)/build.log 2>&1 || (tail -40 $(NETLIST_OUT)/build.log; exit 1)
 	$(MAKE) -C $(NETLIST_OUT)/obj -f Vaoh_top.mk -j $(JOBS) CXX=$(SIM_CXX) OPT_FAST=$(SIM_OPT_FAST) \

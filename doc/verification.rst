@@ -2391,8 +2391,10 @@ Top-level harness with a netlist
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``make sim-netlist UNIT=rxfrm`` builds the top-level harness of the default
-build in Verilator with the netlist of one unit in place of its RTL, in
-``build/netlist_<unit>/``, and runs it against the model. The netlist's module
+build with the netlist of one unit in place of its RTL, in
+``build/netlist_<unit>/``, and runs it against the model. The harness is built
+by the simulator's Verilator interface (``tools/README.rst``), because
+Verilator's own front end did not finish the ``xc`` netlist in 50 minutes. The netlist's module
 is renamed, and a wrapper with the RTL's ports and the unit's name connects
 it. Verilator cannot read the flop tables of the cell library, so the build
 takes the platform's rewritten flop models (``dff.v``) with the combinational
@@ -2406,7 +2408,7 @@ than one of the files that its synthesis reads (the synthesis settings, the
 common RTL and the unit's file list with every file it names). A change to
 another unit leaves the netlist current. The harness is built again when the
 netlist, the RTL, the harness or the model changes. Its C++ is compiled after
-Verilator has ended, so that the memory of the front end is free by then. A
+the front end has ended, so that the memory of the front end is free by then. A
 synthesis that fails removes its netlist, so that a later run cannot take it
 as current.
 
