@@ -82,6 +82,7 @@ struct Model::ReceiveSink : PayloadSink {
   void spe(int slot, uint8_t byte, bool j1) override {
     const uint16_t value = static_cast<uint16_t>(byte | (j1 ? kJ1 : 0));
     if (j1) model->rei_p_spe_[slot] = 0;
+    if (j1) model->pm_->spe_start(slot);
 
     if (model->vt_->lane_slot(slot))
       model->vt_->line_byte(slot, byte, j1, model->rx_ports_[port]->held(), model->rx_cycle_);
@@ -120,9 +121,9 @@ struct Model::ReceiveSink : PayloadSink {
   void count(int slot, CountKind kind, int value) override { model->add_count(port, slot, kind, value); }
 
   // The path record of an SPE leaves after its H4 byte
-  void poh(int slot, int row, uint8_t) override {
-    if (row == 5 && !model->rx_in_reset_) model->pm_->path_record(port, slot, model->rx_time(model->rx_cycle_));
-    if (row == 5 && !model->rx_in_reset_) model->rei_p_record(slot, model->rx_time(model->rx_cycle_));
+  void poh(int slot, int place, uint8_t) override {
+    if (place == 5 && !model->rx_in_reset_) model->pm_->path_record(port, slot, model->rx_time(model->rx_cycle_));
+    if (place == 5 && !model->rx_in_reset_) model->rei_p_record(slot, model->rx_time(model->rx_cycle_));
   }
 
   // AIS-P and LOP-P reach the selector from the pointer record, long before the frame record
@@ -154,8 +155,8 @@ struct Model::TransmitSink : PayloadSink {
         ones_active(aoh::kSlots, false),
         ones_start(aoh::kSlots, 0.0) {}
 
-  void poh(int slot, int row, uint8_t value) override {
-    if (row == 3) model->transmit_g1(port, slot, value);
+  void poh(int slot, int place, uint8_t value) override {
+    if (place == 3) model->transmit_g1(port, slot, value);
   }
 
   void spe(int slot, uint8_t byte, bool j1) override {

@@ -85,6 +85,13 @@ void PmModel::count(int head, CountKind kind, int value, double time_ns) {
   else if (kind == CountKind::pje_dec && !edges_.empty()) events_[5][head].push_back({time_ns, 1});
 }
 
+// A J1 mark starts the counts of the next record, held or not
+void PmModel::spe_start(int head) {
+  if (head < 0 || head >= aoh::kSlots) return;
+  pending_b3_[head] = 0;
+  pending_rei_[head] = 0;
+}
+
 void PmModel::path_record(int port, int head, double time_ns) {
   if (head < 0 || head >= aoh::kSlots || !head_[head]) return;
   const bool blocks = config_.standard[port] == aoh::Std::sdh;

@@ -22,6 +22,7 @@ class PmModel {
   void reset(double time_ns);
   void edge(double time_ns);
   void count(int head, CountKind kind, int value, double time_ns);
+  void spe_start(int head);
   void path_record(int port, int head, double time_ns);
   void frame(int port, const FrameRecord& record, double h2_ns);
 

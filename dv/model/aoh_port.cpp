@@ -290,7 +290,7 @@ void PortModel::start_alignment(uint64_t a2_end) {
   if (!same) {
     realignments_++;
     b1_valid_ = false;
-    // Keep each slot's pointer state, marks and J1 row. The marks go on at the active
+    // Keep each slot's pointer state, marks and POH place. The marks go on at the active
     // offset in the new timing, so the next SPE start is found by its offset, not by count.
     for (int p = 0; p < n_; p++) {
       Slot& slot = slots_[p];
@@ -551,25 +551,30 @@ void PortModel::spe_byte(int position, uint8_t value, int index) {
   Slot& slot = slots_[position];
   if (!slot.valid) return;
 
-  // Number the rest of the SPE one row later after the stuff byte of an increment that moves
-  // the POH column from column 89 to column 3. The POH byte due in column 89 of row 3 then
-  // comes in row 4, and row 3 carries none.
-  if (slot.stream_action == 1 && index == 0) {
-    if (head_[position] == position && slot.j1_row >= 0 && !hold_ && slot.pointer.offset() % 87 == 0)
-      slot.j1_row = (slot.j1_row + 1) % 9;
-    return;
-  }
+  // Skip the stuff byte of an increment, which carries no mark
+  if (slot.stream_action == 1 && index == 0) return;
 
   bool j1 = false;
   if (slot.stream_anchor >= 0 && index == slot.stream_anchor) {
     j1 = true;
     slot.stream_anchor = -1;
-  } else if (slot.count < 0) {
-    return;
-  } else {
+  } else if (slot.count >= 0) {
     slot.count++;
     if (slot.count == 783 && slot.stream_anchor < 0) j1 = true;
   }
+
+  // Number the POH bytes of a head by their place after its J1 mark
+  if (head_[position] == position) {
+    const int column = slot.pointer.offset() % 87;
+    const bool poh = j1 || (index < 0 ? column == 86 : index % 87 == column);
+
+    // Count held marks as well, because the marks go on at the held offset
+    if (j1) slot.poh_place = 0;
+    else if (poh && slot.poh_place <= 8) slot.poh_place++;
+    if (j1 && !hold_) slot.poh_started = true;
+    if (poh && slot.poh_place <= 8 && slot.poh_started && !hold_) poh_byte(position, value, slot.poh_place);
+  }
+  if (!j1 && slot.count < 0) return;
 
   // Keep the B3 parity from one mark to the byte before the next
   if (j1 && slot_[position] == config_.trace_slot)
@@ -587,32 +592,19 @@ void PortModel::spe_byte(int position, uint8_t value, int index) {
     slot.parity ^= value;
     if (hold_) slot.held = true;
   }
-
-  // Number the POH column bytes of a head by their row against the row of its J1
-  if (head_[position] == position) {
-    // Ignore J1 and POH bytes during hold, so the J1 row is kept from the last processed J1
-    if (j1 && !hold_) slot.j1_row = row_;
-    const int column = slot.pointer.offset() % 87;
-    const bool poh = index < 0 ? column == 86 : index % 87 == column;
-    if (poh && slot.j1_row >= 0 && !hold_) poh_byte(position, value, (row_ - slot.j1_row + 9) % 9);
-
-    // Count the rest of the SPE one row further after a POH byte in H3, because the
-    // next POH byte of the SPE is in column 89 of the same row 3
-    if (poh && index < 0 && slot.j1_row >= 0 && !hold_) slot.j1_row = (slot.j1_row + 8) % 9;
-  }
   sink_->spe(slot_[position], value, j1);
 }
 
-void PortModel::poh_byte(int position, uint8_t value, int row) {
+void PortModel::poh_byte(int position, uint8_t value, int place) {
   Slot& slot = slots_[position];
-  sink_->poh(slot_[position], row, value);
-  if (row == 0) {
+  sink_->poh(slot_[position], place, value);
+  if (place == 0) {
     trace_byte(position, value);
     return;
   }
 
   // Check B3 against the members' parity of the previous SPE
-  if (row == 1) {
+  if (place == 1) {
     uint8_t expected = 0;
     const bool traced = slot_[position] == config_.trace_slot;
     for (int member : members_[position]) {
@@ -635,7 +627,7 @@ void PortModel::poh_byte(int position, uint8_t value, int row) {
   }
 
   // Follow the H4 multiframe phase
-  if (row == 5) {
+  if (place == 5) {
     const int phase = value & 3;
     if (slot.h4_expected >= 0) {
       const bool in_sequence = phase == slot.h4_expected;
@@ -663,7 +655,7 @@ void PortModel::poh_byte(int position, uint8_t value, int row) {
   }
 
   // Accept C2 after persistence
-  if (row == 2) {
+  if (place == 2) {
     if (value == slot.c2_last) {
       slot.c2_count++;
     } else {
@@ -678,7 +670,7 @@ void PortModel::poh_byte(int position, uint8_t value, int row) {
   }
 
   // Take REI-P and integrate RDI-P from G1
-  if (row == 3) {
+  if (place == 3) {
     const int rei = value >> 4;
     slot.rei_p = static_cast<int8_t>(rei <= 8 ? rei : 0);
     if (slot.rei_p) sink_->count(slot_[position], CountKind::rei_p, slot.rei_p);

@@ -150,7 +150,8 @@ class PortModel {
     int stream_anchor = -1;
     int count = -1;
     int stream_action = 0;
-    int j1_row = -1;
+    int poh_place = 9;
+    bool poh_started = false;
 
     // Head pointer results for this frame
     PointerInterpreter pointer;
@@ -210,7 +211,7 @@ class PortModel {
   void toh_byte(uint8_t value);
   void pointer_byte(uint8_t value);
   void spe_byte(int position, uint8_t value, int index);
-  void poh_byte(int position, uint8_t value, int row);
+  void poh_byte(int position, uint8_t value, int place);
   void start_alignment(uint64_t a2_end);
   void restart_slots();
   void trace_byte(int position, uint8_t value);
