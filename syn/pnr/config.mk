@@ -24,6 +24,35 @@ export PNR_INPUT_MIN    = 20
 export PNR_OUTPUT_MAX   = 804
 export PNR_OUTPUT_MIN   = 0
 
+# Shared budgets, a port pattern and the fraction of the period that becomes
+# its maximum delay. A register-to-register path with logic on both sides of
+# a unit boundary is timed by neither layout when both ports keep a quarter,
+# because each unit may then spend three quarters of the period. The two
+# maximum delays of such a pair must add up to the period. Both ports get
+# half of it (1/2), or the port whose own side needs less than a quarter
+# minus 100 ps gets three quarters (3/4) and the other keeps the quarter.
+# A port whose other side is a flop, with at most one gate before it, keeps
+# the quarter. The depths were measured on the synthesized units at the slow
+# corner with ideal clocks.
+#
+# Pairs at half the period, each side deeper than a quarter minus 100 ps or
+# with a path through the unit that a three-quarter delay would leave
+# without time: the consequent actions (ca.ca, ca.rdi_l, ca.rx_lost) into
+# txoh and ptrgen, the line REI take (ca.rei_l_take) back into alarm, and
+# the VT actions (vt_ca.ca) into lo, which pass through lo to add.data.
+# Pairs at three quarters on the light side: the transmit region requests of
+# csr, the trace read data into csr, the add bytes of lo into txoh, the
+# drop AIS of lo into alarm and the J1 marks of es into ptrgen.
+SHARED_alarm  = ca.ca* 1/2 ca.rdi_l* 1/2 ca.rx_lost* 1/2 vt_ca.ca* 1/2 ca.rei_l_take* 1/2 \
+                lo_drop.ais* 3/4
+SHARED_txoh   = ca.ca* 1/2 ca.rdi_l* 1/2 ca.rx_lost* 1/2 ca.rei_l_take* 1/2 lo.data* 3/4 lo.own* 3/4
+SHARED_ptrgen = ca.ca* 1/2 ca.rx_lost* 1/2
+SHARED_lo     = vt_ca.ca* 1/2
+SHARED_csr    = reg_alarm.req 3/4 reg_es.req 3/4 reg_ptrgen.req 3/4 reg_txoh.req 3/4 \
+                reg_txoh_trace.req 3/4 reg_xc.req 3/4 reg_lo_tx.req 3/4 reg_txoh_trace.rdata* 3/4
+SHARED_es     = rd.j1* 3/4
+export PNR_SHARED_BUDGETS = $(SHARED_$(UNIT))
+
 # Floorplan, with a unit's own utilization or density where it has one
 export CORE_UTILIZATION ?= $(or $(UTILIZATION_$(UNIT)),45)
 export PLACE_DENSITY    ?= $(or $(DENSITY_$(UNIT)),0.60)

@@ -35,6 +35,25 @@ foreach {name port} $::env(PNR_CLOCKS) {
   lappend clocks $name
 }
 
+# Read the shared budgets, pairs of a port pattern and a fraction of the
+# period that replaces the maximum delay of the ports it matches. A pattern
+# that matches no port stops the run, because a renamed port would otherwise
+# fall back to the quarter period.
+set shared {}
+foreach {pattern fraction} [setting PNR_SHARED_BUDGETS] {
+  if {![regexp {^([0-9]+)/([0-9]+)$} $fraction -> numerator denominator]} {
+    error "shared budget of $pattern: $fraction is not a fraction"
+  }
+  set ports [get_ports -quiet $pattern]
+  if {[llength $ports] == 0} {
+    error "shared budget: $pattern matches no port"
+  }
+  set max [expr {int(ceil(double($period) * $numerator / $denominator))}]
+  foreach port $ports {
+    dict set shared [get_full_name $port] [list $max 0]
+  }
+}
+
 # Give each port its budget. A unit with one clock times every port on it,
 # and a unit with two lists the ports of each.
 set timed {}
@@ -54,6 +73,21 @@ foreach name $clocks {
   foreach port [concat $inputs $outputs] {
     dict set timed [get_full_name $port] 1
   }
+
+  # Replace the maximum delay of the ports with a shared budget
+  foreach port [concat $inputs $outputs] {
+    set port_name [get_full_name $port]
+    if {![dict exists $shared $port_name]} {
+      continue
+    }
+    set max [lindex [dict get $shared $port_name] 0]
+    if {[get_property $port direction] eq "input"} {
+      set_input_delay -max $max -clock $name {*}$ref $port
+    } else {
+      set_output_delay -max $max -clock $name {*}$ref $port
+    }
+    dict set shared $port_name [list $max 1]
+  }
 }
 
 # Time the straps in both clocks
@@ -68,6 +102,13 @@ if {$both ne {}} {
   }
   foreach port [get_ports $both] {
     dict set timed [get_full_name $port] 1
+  }
+}
+
+# Stop on a shared port that no clock times
+dict for {port_name budget} $shared {
+  if {![lindex $budget 1]} {
+    error "shared budget: port $port_name is on no clock"
   }
 }
 
