@@ -39,18 +39,18 @@ export PNR_OUTPUT_MIN   = 0
 # with a path through the unit that a three-quarter delay would leave
 # without time: the consequent actions (ca.ca, ca.rdi_l, ca.rx_lost) into
 # txoh and ptrgen, the line REI take (ca.rei_l_take) back into alarm, and
-# the VT actions (vt_ca.ca) into lo, which pass through lo to add.data.
-# Pairs at three quarters on the light side: the transmit region requests of
-# csr, the trace read data into csr, the add bytes of lo into txoh, the
-# drop AIS of lo into alarm and the J1 marks of es into ptrgen.
+# the VT actions (vt_ca.ca) into lo, which pass through lo to add.data, and
+# the J1 marks of es (rd.j1) into ptrgen. Pairs at three quarters on the
+# light side: the transmit region requests of csr, the trace read data into
+# csr, the add bytes of lo into txoh and the drop AIS of lo into alarm.
 SHARED_alarm  = ca.ca* 1/2 ca.rdi_l* 1/2 ca.rx_lost* 1/2 vt_ca.ca* 1/2 ca.rei_l_take* 1/2 \
                 lo_drop.ais* 3/4
 SHARED_txoh   = ca.ca* 1/2 ca.rdi_l* 1/2 ca.rx_lost* 1/2 ca.rei_l_take* 1/2 lo.data* 3/4 lo.own* 3/4
-SHARED_ptrgen = ca.ca* 1/2 ca.rx_lost* 1/2
+SHARED_ptrgen = ca.ca* 1/2 ca.rx_lost* 1/2 es.j1* 1/2
 SHARED_lo     = vt_ca.ca* 1/2
 SHARED_csr    = reg_alarm.req 3/4 reg_es.req 3/4 reg_ptrgen.req 3/4 reg_txoh.req 3/4 \
                 reg_txoh_trace.req 3/4 reg_xc.req 3/4 reg_lo_tx.req 3/4 reg_txoh_trace.rdata* 3/4
-SHARED_es     = rd.j1* 3/4
+SHARED_es     = rd.j1* 1/2
 export PNR_SHARED_BUDGETS = $(SHARED_$(UNIT))
 
 # Floorplan, with a unit's own utilization or density where it has one
