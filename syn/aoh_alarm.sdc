@@ -46,3 +46,11 @@ set_input_delay -max $in_max -clock tx_clk $tx_in
 set_input_delay -min $in_min -clock tx_clk $tx_in
 set_output_delay -max $out_max -clock tx_clk $tx_out
 set_output_delay -min $out_min -clock tx_clk $tx_out
+
+# Shared budgets of the ports with logic on both sides of a unit boundary,
+# the same as in the layout constraints (syn/pnr/config.mk)
+set half_max [expr {0.5 * $period}]
+set light_max [expr {0.75 * $period}]
+set_output_delay -max $half_max -clock tx_clk [get_ports {ca.ca* ca.rdi_l* ca.rx_lost* vt_ca.ca*}]
+set_input_delay -max $half_max -clock tx_clk [get_ports ca.rei_l_take*]
+set_input_delay -max $light_max -clock rx_clk [get_ports lo_drop.ais*]

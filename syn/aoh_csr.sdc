@@ -54,6 +54,16 @@ set_input_delay -min $in_min -clock tx_clk [get_ports $tx_in_names]
 set_output_delay -max $out_max -clock tx_clk [get_ports $tx_out_names]
 set_output_delay -min $out_min -clock tx_clk [get_ports $tx_out_names]
 
+# Shared budgets of the ports with logic on both sides of a unit boundary,
+# the same as in the layout constraints (syn/pnr/config.mk)
+set light_max [expr {0.75 * $period}]
+set tx_requests {}
+foreach region $tx_regions {
+  lappend tx_requests $region.req
+}
+set_output_delay -max $light_max -clock tx_clk [get_ports $tx_requests]
+set_input_delay -max $light_max -clock tx_clk [get_ports reg_txoh_trace.rdata*]
+
 # The one-second strobe is asynchronous and enters through a two-flop synchronizer
 set_input_delay -max $in_max -clock tx_clk [get_ports pm_strobe]
 set_input_delay -min $in_min -clock tx_clk [get_ports pm_strobe]

@@ -14,3 +14,8 @@ set_input_delay -max $in_max -clock tx_clk [all_inputs -no_clocks]
 set_input_delay -min $in_min -clock tx_clk [all_inputs -no_clocks]
 set_output_delay -max $out_max -clock tx_clk [all_outputs]
 set_output_delay -min $out_min -clock tx_clk [all_outputs]
+
+# Shared budgets of the ports with logic on both sides of a unit boundary,
+# the same as in the layout constraints (syn/pnr/config.mk)
+set half_max [expr {0.5 * $period}]
+set_input_delay -max $half_max -clock tx_clk [get_ports {ca.ca* ca.rx_lost* es.j1*}]
