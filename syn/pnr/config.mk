@@ -17,7 +17,7 @@ export CORNER       = WC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# Clocks and port budgets in ps, a quarter of the period at most
+# Clocks and port budgets in ps, a quarter of the period unless shared below
 export PNR_CLOCK_PERIOD = 3215
 export PNR_INPUT_MAX    = 804
 export PNR_INPUT_MIN    = 20
@@ -30,19 +30,22 @@ export PNR_OUTPUT_MIN   = 0
 # because each unit may then spend three quarters of the period. The two
 # maximum delays of such a pair must add up to the period. Both ports get
 # half of it (1/2), or the port whose own side needs less than a quarter
-# minus 100 ps gets three quarters (3/4) and the other keeps the quarter.
+# less 100 ps gets three quarters (3/4) and the other keeps the quarter.
 # A port whose other side is a flop, with at most one gate before it, keeps
 # the quarter. The depths were measured on the synthesized units at the slow
 # corner with ideal clocks.
 #
-# Pairs at half the period, each side deeper than a quarter minus 100 ps or
-# with a path through the unit that a three-quarter delay would leave
-# without time: the consequent actions (ca.ca, ca.rdi_l, ca.rx_lost) into
-# txoh and ptrgen, the line REI take (ca.rei_l_take) back into alarm, and
-# the VT actions (vt_ca.ca) into lo, which pass through lo to add.data, and
-# the J1 marks of es (rd.j1) into ptrgen. Pairs at three quarters on the
-# light side: the transmit region requests of csr, the trace read data into
-# csr, the add bytes of lo into txoh and the drop AIS of lo into alarm.
+# Pairs at half the period: the consequent actions (ca.ca, ca.rdi_l,
+# ca.rx_lost) into txoh and ptrgen, the line REI take (ca.rei_l_take) back
+# into alarm and the VT actions (vt_ca.ca) into lo. Each has a side deeper
+# than a quarter less 100 ps, or a path through the unit from another port
+# (cfg_tx.ctype and rx_busy_tx in alarm, vt_ca.ca to add.data in lo) that
+# three quarters would leave without time. The J1 marks of es (rd.j1) into
+# ptrgen are at half as well, because the read select of their RAM bank left
+# only 9 ps of a quarter by the synthesis estimate.
+# Pairs at three quarters on the light side: the transmit region requests of
+# csr, the trace read data into csr, the add bytes of lo into txoh and the
+# drop AIS of lo into alarm.
 SHARED_alarm  = ca.ca* 1/2 ca.rdi_l* 1/2 ca.rx_lost* 1/2 vt_ca.ca* 1/2 ca.rei_l_take* 1/2 \
                 lo_drop.ais* 3/4
 SHARED_txoh   = ca.ca* 1/2 ca.rdi_l* 1/2 ca.rx_lost* 1/2 ca.rei_l_take* 1/2 lo.data* 3/4 lo.own* 3/4
