@@ -17,12 +17,44 @@ export CORNER       = WC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# Clocks and port budgets in ps, a quarter of the period at most
+# Clocks and port budgets in ps, a quarter of the period unless shared below
 export PNR_CLOCK_PERIOD = 3215
 export PNR_INPUT_MAX    = 804
 export PNR_INPUT_MIN    = 20
 export PNR_OUTPUT_MAX   = 804
 export PNR_OUTPUT_MIN   = 0
+
+# Shared budgets, a port pattern and the fraction of the period that becomes
+# its maximum delay. A register-to-register path with logic on both sides of
+# a unit boundary is timed by neither layout when both ports keep a quarter,
+# because each unit may then spend three quarters of the period. The two
+# maximum delays of such a pair must add up to the period. Both ports get
+# half of it (1/2), or the port whose own side needs less than a quarter
+# less 100 ps gets three quarters (3/4) and the other keeps the quarter.
+# A port whose other side is a flop, with at most one gate before it, keeps
+# the quarter. The depths were measured on the synthesized units at the slow
+# corner with ideal clocks.
+#
+# Pairs at half the period: the consequent actions (ca.ca, ca.rdi_l,
+# ca.rx_lost) into txoh and ptrgen, the line REI take (ca.rei_l_take) back
+# into alarm and the VT actions (vt_ca.ca) into lo. Each has a side deeper
+# than a quarter less 100 ps, or a path through the unit from another port
+# (cfg_tx.ctype and rx_busy_tx in alarm, vt_ca.ca to add.data in lo) that
+# three quarters would leave without time. The J1 marks of es (rd.j1) into
+# ptrgen are at half as well, because the read select of their RAM bank left
+# only 9 ps of a quarter by the synthesis estimate.
+# Pairs at three quarters on the light side: the transmit region requests of
+# csr, the trace read data into csr, the add bytes of lo into txoh and the
+# drop AIS of lo into alarm.
+SHARED_alarm  = ca.ca* 1/2 ca.rdi_l* 1/2 ca.rx_lost* 1/2 vt_ca.ca* 1/2 ca.rei_l_take* 1/2 \
+                lo_drop.ais* 3/4
+SHARED_txoh   = ca.ca* 1/2 ca.rdi_l* 1/2 ca.rx_lost* 1/2 ca.rei_l_take* 1/2 lo.data* 3/4 lo.own* 3/4
+SHARED_ptrgen = ca.ca* 1/2 ca.rx_lost* 1/2 es.j1* 1/2
+SHARED_lo     = vt_ca.ca* 1/2
+SHARED_csr    = reg_alarm.req 3/4 reg_es.req 3/4 reg_ptrgen.req 3/4 reg_txoh.req 3/4 \
+                reg_txoh_trace.req 3/4 reg_xc.req 3/4 reg_lo_tx.req 3/4 reg_txoh_trace.rdata* 3/4
+SHARED_es     = rd.j1* 1/2
+export PNR_SHARED_BUDGETS = $(SHARED_$(UNIT))
 
 # Floorplan, with a unit's own utilization or density where it has one
 export CORE_UTILIZATION ?= $(or $(UTILIZATION_$(UNIT)),45)
