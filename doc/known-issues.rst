@@ -19,8 +19,8 @@ Features not built
        Verilator (Verification, "Coverage"), and ``make regress`` runs it.
        It is not part of ``bash .ci/run``, because it does not fit the CI
        time on two cores. Its last run took 19,937 CPU s of unit builds and
-       runs, about 2.8 hours on two idle cores, and the two-slot replay of CI
-       has about seven minutes left of its 75-minute budget.
+       runs, about 2.8 hours on two idle cores, which is more than the
+       44 minutes left of the 80-minute limit beside the two-slot replay of CI.
    * - Synthesis of the whole block as one design in ``make synth``
      - ``make synth`` synthesizes each unit apart and gives the block the sums
        of the units and the worst path of each clock among them. It reads the
@@ -52,12 +52,12 @@ Coverage below target
 The requirement is 90% of the lines and of the branches of every unit. The
 last ``make coverage`` (Verification, "Coverage") passed every run and test,
 measured every unit at 90% or more with no line excluded and hit all 89 cover
-points, but it did not meet the target. A change of
-``rtl/txoh/aoh_txoh_trace.sv`` and of the SNCP model in the harness was merged
-from the main branch (02c8548) after the ``txoh`` and ``top`` parts had run,
-so their data come from the earlier sources and the merge fails on both parts.
-``make coverage COV_PARTS="txoh top"`` must be run again, which takes about
-5,500 CPU s. Most branches that no run reaches are the saturation arms of
+points, but it did not meet the target. Its data come from the RTL and
+harness of 024b551, and the RTL of ``hopoh``, ``lo``, ``ptrgen``, ``xc``,
+``txoh``, ``alarm`` and ``csr``, the model and the harness have changed since,
+so the merge fails on those parts. The whole of ``make coverage`` must be run
+again on the present tree, which took 19,937 CPU s last time, and it was not
+run. Most branches that no run reaches are the saturation arms of
 counters, which the hardware reaches, so they stay counted.
 
 Cover points
@@ -471,19 +471,33 @@ Weaknesses
        runs in the unit testbenches of the units that hold a macro
        (``make test-units-macros``) and in one 16-frame top-level run
        (``make test BUILD=macros``), not in the rest of the top-level list.
-   * - Port budgets of the unit layouts
-     - Every port of a unit layout gets a quarter of the period as its input
-       or output delay. Joined at the top level, this holds where one of the
-       two units registers the port. Paths that pass through a unit from port
-       to port without a flop, such as ``cfg.ctype`` to ``lo.pre_j1`` in
-       ``aoh_txoh``, are timed end to end only by the layout estimate of
-       ``make synth-block``, which meets the clock with 6 ps to spare for the
-       whole block. Which ports are registered on neither side was not
-       listed.
+   * - Port budgets that rely on a flop
+     - A port pair between two units whose one side is a flop, with at most
+       one gate, keeps a quarter of the period on both ports, so the two
+       maximum delays add up to half the period (``syn/pnr/config.mk``,
+       shared budgets). These pairs are timed only because that side is short
+       (75 to 113 ps before buffering, for example ``ca.rei_p_take``), which
+       an audit of the synthesized units found. A layout would not catch a
+       new gate on such a side, so the audit must be repeated when a port
+       between the units of ``aoh_top`` changes. ``rx_busy_tx`` comes from
+       the reset crossing in ``aoh_top``, which no unit layout holds, and its
+       quarter is assumed. In ``aoh_alarm`` it passes straight through to
+       ``ca.rdi_l``, ``ca.rx_lost`` and ``vt_ca.ca``.
+   * - Configuration path through the alarm unit
+     - The closest shared-budget path runs from ``cfg_tx.ctype`` and
+       ``cfg_tx.mode`` straight through ``aoh_alarm`` to ``ca.ca``, with 4 ps
+       to spare by the estimate of ``make synth`` and +185 ps in the layout of
+       the budget change. Registering ``ca.ca`` would change its cycle timing.
+   * - Options synchronizer of the alarm unit
+     - ``CA_ENABLE`` crosses to ``rx_clk`` as a word of several bits through
+       one two-flop synchronizer, without Gray code or a handshake, so in the
+       cycle after a register write the receive side can see some bits new
+       and others old. The word changes only on a register write, and the
+       mix lasts one cycle.
    * - Timing before placement
      - ``make synth`` times each unit at the ASAP7 slow corner with its own
        SDC, in which every port has a quarter of the period (804 ps) as its
-       maximum input or output delay. A unit passes when synthesis's estimate
+       maximum input or output delay, unless it shares a boundary budget. A unit passes when synthesis's estimate
        of the layout meets the clock. The slack of its timing with ideal
        clocks and nets as synthesized is printed too and is negative in most
        units, down to several nanoseconds where a table read or a
@@ -493,7 +507,8 @@ Weaknesses
        access address through a decode that drives 57 pins unbuffered, and
        the unit meets the clock by the layout estimate. Paths from the
        reset inputs and hold are timed only after placement, by
-       ``make pnr`` with ``syn/pnr/unit.sdc``.
+       ``make pnr`` with ``syn/pnr/unit.sdc``. The ports of the boundary pairs
+       that share a budget carry the same maximum delays as in the layout.
    * - RAM macros of the low-order tables
      - ``aoh_lo`` keeps its 1,344-entry VT tables in ``fakeregfile_64x64``
        macros, 21 for every 64 bits of width, so its 840 macros take
@@ -506,7 +521,10 @@ Weaknesses
        ``u_j2_odd``) still fill 42 macros to an eighth of their width.
    * - Synthesis lint warning SV-276
      - Reads of 48-entry tables with a 6-bit round index are reported as able
-       to pass the end of the table. The index never exceeds 47.
+       to pass the end of the table. The index never exceeds 47. The count
+       rose from 99 to 100 in the default build (69 to 70 in ``nolo``) with the
+       NDF report table of ``aoh_xc``, and the line of the new note was not
+       identified.
    * - Ideal store without the cross-connect
      - The model's ideal store takes the head decision 102 ``tx_clk`` cycles
        before the H1 is on ``tx_data``, 48 of them in the cross-connect. The
@@ -565,10 +583,10 @@ Weaknesses
        the same edge, and which of them runs first is the tool's choice. All
        lo tests pass in both tools, but that order was not made fixed.
    * - CI time on two cores
-     - The last ``bash .ci/run``, on a clean clone of ``f901b20``, passed 237
-       jobs in 6,269 CPU s, and the pool's two-slot replay gave 3,138 s
-       (52 minutes) against the 80-minute budget. It ran beside other work on
-       the same machine, so its CPU times are pessimistic. No run on a machine
+     - The last ``bash .ci/run``, on a clean clone of ``7f20856``, passed 252
+       jobs in 4,264 CPU s, and the pool's two-slot replay gave 2,132 s
+       (36 minutes) against the 80-minute limit. It ran beside four layouts
+       on the same machine, so its CPU times are pessimistic. No run on a machine
        with two cores was made. A run added to ``dv/tests/top.list`` or a unit
        test added to a ``tests.list`` must be weighed against the margin, and
        longer ones go to the regress lists.
@@ -742,6 +760,44 @@ Weaknesses
    * - Instance names in the reset crossing proofs
      - The covers of the ``rst_xing`` proof set name the instances
        ``u_half_a`` and ``u_half_b``, so a rename of either breaks them.
+   * - POH place after lost marks
+     - The hopoh section does not say whether a slot that loses its marks
+       (LOP-P, AIS-P, LOP-C) starts its POH place again. The model carries the
+       place on, so marks that come back before the next J1 are numbered from
+       the place of the old SPE. No run was checked for this case, so the
+       block's behaviour there is not confirmed.
+   * - Reach of ``poh_inc_hold``
+     - Of the four offsets of the run, 521 moves F2 past the stuff byte, and
+       the frame builder sends F2 as 0, so the run does not catch a wrong
+       numbering at that offset. The path status reads of port 0 did not show
+       the wrong H4 and C2 of the old block either. Only ``REI_COUNT`` did.
+   * - LOS shorter than a frame
+     - No section says what the transmit side shows for a LOS that ends
+       inside a frame. The model allows all ones on the outputs of the port
+       from the start of such a LOS to 3 frames after its end and does not
+       require RDI-L for it, and the transmit payload tracker skips those
+       outputs for 4 frames. This excuse applies to every LOS of every run.
+   * - VT bytes skipped by an NDF
+     - The lo section does not say what the VT bytes between the V2 of an NDF
+       and the new V5 carry. The line builder fills them with payload, which
+       is what makes a V5 taken at the old offset count REI-V in
+       ``lo_ndf_v2``.
+   * - Receive LOP-P after a start-up NDF and two justifications
+     - In a draft of ``spacing_swap``, port 1 got a far-end decrement 3
+       frames after its start-up NDF and an increment 1 frame after the new
+       offset was accepted. The model declared LOP-P on all 192 slots and the
+       block did not. The justifications were moved in the kept run, and
+       which side is right was not worked out.
+   * - Repaired NDFs three frames apart
+     - Two NDFs of one output head three frames apart, after the start-up NDF
+       or AIS-P, let the 8-frame LOP window of a far end's interpreter
+       expire, as under "Pointer window after a source change". The NDFs of
+       ``spacing_swap`` are three normal pointers apart for that reason.
+   * - Low-order add requests after a ``TX_CFG`` write
+     - The add requests of ``aoh_lo_tx`` leave from flops, decoded one cycle
+       ahead. In the one cycle after a ``TX_CFG`` write that moves the lane
+       or changes its mapping, the request in flight keeps the lane and K4
+       index it was decoded with.
 
 Per-slot state in flops
 -----------------------

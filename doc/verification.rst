@@ -217,11 +217,12 @@ passed 237 jobs in 6,269 CPU s, and its two-slot replay gave 3,138 s
        and 209, five of them on 1 × STS-768
    * - Unit testbenches
      - One seed of each test name, the ``esgen`` resets with both reset
-       lengths, every ``xc`` SNCP condition type and every ``csr`` test. Nine
+       lengths, every ``xc`` SNCP condition type and every ``csr`` test. Thirteen
        ``lo`` tests, one of each group of features, with no ``k4_ext`` or
        ``j2``
      - The other seeds and modes, ``lo`` ``k4_ext`` and ``j2`` (over 90 CPU
-       seconds each) and the other 28 ``lo`` tests, and ``esgen``
+       seconds each) and the other ``lo`` tests (41 lines of its
+       ``regress.list`` in all), and ``esgen``
        ``ais_sweep`` and ``tx_wrap``
    * - Mutants
      - All rows, each against the test of ``tests.list`` that its row names
@@ -422,6 +423,43 @@ after it. The NDFs of one head must be at least three normal pointers apart,
 because two NDFs three frames apart, with AIS-P or the start-up NDF before
 them, expire the 8-frame LOP window of a far end (hoptr section), after which
 the model rightly finds the payload lost. The run took 73 CPU seconds.
+
+Each of these top-level runs has unit tests beside it that failed on the RTL
+before the mend they hold and pass on the present RTL:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Unit test
+     - What it checks
+   * - hopoh ``justify_poh`` (``justify_poh_1x768`` in ``regress.list``)
+     - About 900 justifications with every head's POH column in the one SPE
+       column of the short row, so every case of moved POH bytes, with each
+       record against the testbench's model
+   * - hopoh ``hold_spe``
+     - A port of STS-1 heads held four times, half a row to five rows, and
+       257 records of SPEs whose J1 fell in hold, with their B3 and REI counts
+   * - alarm ``rei_l_clip`` (``+mode768`` in ``regress.list``)
+     - REI-L takes of 336, 1,144 and counts around 255, 1,536 and 6,144 on
+       every port, against the clip of the line mode
+   * - csr ``pm_reset``
+     - ``PM_SECONDS`` 0 after transmit resets of 1, 2 and 40 cycles under a
+       high ``pm_strobe``, and 1 after one edge
+   * - esgen ``swap_spacing``
+     - A lane-swap map taking effect at frame 7 at 150 ppm, then far-end
+       increments on every head: none of 330 output heads justifies before
+       frame 11
+   * - xc ``ndf_scan``
+     - Swaps, SNCP switches, multicast and a reset in row 3: every spacing
+       restart on ``hold`` matches a report of its row 3 source
+   * - lo ``cfg_tables``
+     - ``VT_CFG`` and ``TX_VT_CFG`` of six VTs after the sweeps and after
+       writes. It fails on the old RTL in the macro build only
+       (``make test-units-macros``)
+   * - lo ``ndf_v2``
+     - Eight VTs moved by NDF or by three new pointers with the old, the new,
+       both or neither offset in the V2 frame, and one NDF back
 
 Clock offset runs
 -----------------
@@ -1559,14 +1597,25 @@ specification.
      - PASS
      - same task
    * - xc
+     - ``ndf_kept_until_scanned``, ``hold_one_slot``, ``hold_from_scan``: an
+       NDF report of an output slot stays pending until the scan takes that
+       slot or a reset clears it, at most one source a cycle is sent on
+       ``hold``, and only two cycles after a scan take
+     - prove
+     - full (k = 8)
+     - smtbmc yices
+     - PASS in ``make formal`` of the last CI
+     - same task
+   * - xc
      - Covers of a swap, a bank change at the live output, a refused map
-       write, a refused swap request, a copy, a selector switch and a member
-       on its protect source
+       write, a refused swap request, a copy, a selector switch, a member
+       on its protect source and a spacing restart sent on ``hold``
      - cover
      - 110
      - smtbmc yices
-     - PASS, all by step 99
-     - 38.8 s
+     - PASS, all by step 99 before ``cover_hold`` was added, and PASS in
+       ``make formal`` of the last CI with it
+     - 38.8 s before ``cover_hold``
 
 The CPU times are those that the proof runner of ``make formal`` printed for
 each task, with the tasks run one at a time on the shared machine. The cut points leave out of the cross-connect proofs the bank

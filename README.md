@@ -79,14 +79,19 @@ The block is a candidate for release 1.0. A release passes `make regress` on
 one commit, with every feature listed above, no known data corruption or hang,
 and every routed unit netlist proved equal to its RTL. Since the last full
 regression the SNCP selector switches at the next row start, within one frame,
-the random runs draw SNCP protection, and the failing random run seed 212 is
-mended. These are still open:
+the random runs draw SNCP protection, the failing random run seed 212 is
+mended, and seven faults found at the ports are mended (POH bytes after an
+increment, path records after hold, REI-L with M0, VT placement at NDF, VT
+table reads with the RAM macros, the justification spacing after a repaired
+NDF and the PM seconds count after a transmit reset). The layout now bounds
+the paths between the clocks and shares the port budgets of unit pairs with
+logic on both sides. These are still open:
 
 | Item | State |
 | --- | --- |
 | Regression | `make regress` has not been run on the present tree |
 | Equivalence of `txoh` | Every part of the routed netlist is proved except the submodule `aoh_txoh_path`, whose proof against its RTL ran out of memory, so the check fails (two attempts, `doc/known-issues.rst`, "Failing netlist checks") |
-| Coverage | Every run passed, every unit at 90% or more and 89 of 89 cover points on the RTL of 024b551. The `txoh` change of acb49bb came after the run, so the `txoh` and `top` parts must run again and the check fails |
+| Coverage | Every run passed, every unit at 90% or more and 89 of 89 cover points on the RTL of 024b551. The RTL of seven units, the model and the harness changed since, so `make coverage` must run again on the present tree and the check fails |
 | Netlist top-level runs | Eight of the twelve unit netlists pass (`make sim-netlist-all`, now part of `make regress`). `ptrgen`, `alarm`, `xc` and `txoh` have not been run |
 
 The figures of the last full checks are under "Layout of the units" and
@@ -158,8 +163,24 @@ the core in a grid. The other units with macros use the macro placer.
 inputs, consequent actions and slot types) along the die edges, one stretch a
 lane, because the pin placer gathered them in a few hundred micrometres of one
 edge, where global routing could not carry them.
-Both clocks run at 3,215 ps, and every port gets a maximum delay
-of a quarter of the period and a minimum of 20 ps (inputs) or 0 ps (outputs).
+`make pnr` and `make equiv` take every unit of `syn/synth.cfg` unless
+`UNITS` names some.
+
+Both clocks run at 3,215 ps. Every port gets a minimum delay of 20 ps
+(inputs) or 0 ps (outputs) and a maximum delay of a quarter of the period
+(804 ps), except the ports that share a boundary budget. A register-to-register
+path with logic on both sides of a unit boundary is timed only if the maximum
+delays of its two ports add up to the period. Such a pair gets half the period
+(1,608 ps) on each side, or three quarters (2,412 ps) on the side whose own
+logic fits in a quarter less 100 ps while the other side keeps the quarter. A
+port whose other side is a flop, with at most one gate, keeps the quarter. The
+pairs and their reasons are listed as `SHARED_<unit>` in `syn/pnr/config.mk`,
+from an audit of the synthesized units, and the synthesis SDCs carry the same
+budgets. The paths between the two clocks, which are plesiochronous, are
+bounded instead of cut: every bit that enters a two-flop synchronizer must
+arrive within half a period (1,607.5 ps), and every other path between the
+clocks within one period, both without clock latency, and hold is not checked
+between the clocks. The crossing column gives the worst slack of these paths.
 Resets are timed like any other input. A unit passes when every net is routed,
 the router reports no DRC violation and no setup or hold slack is negative at
 either corner. `make equiv` proves the routed netlist of each unit equal to
@@ -208,13 +229,14 @@ are pessimistic and speeds are given per CPU second.
 | --- | --- | --- |
 | Lint | Verilator `-Wall`, slang and the Verible format check clean on the default, `nolo` and `noxc` builds | `make lint` |
 | Synthesis lint | no latch, loop, undriven or multiply driven net in any build | `make elab` |
-| Unit testbenches | 10 testbenches, 292 tests: 179 in `make test` and 113 more in `make regress`. All 179 passed in the last CI run, and all 292 in the last `make regress` on effbcbf. They include the 13 tests of per-slot table hazards (`doc/verification.rst`, "Per-slot table hazards"), which also pass in the macro build, and the esgen test `ais_192c` | `make test` in `bash .ci/run`, `make regress`, `make test-units-macros` |
+| Unit testbenches | 10 testbenches, 315 tests: 193 in `make test` and 122 more in `make regress`. All 193 passed in the last CI run. They include the 13 tests of per-slot table hazards (`doc/verification.rst`, "Per-slot table hazards") and the tests of the mended port faults below. `make test-units-macros` now runs the `lo` testbench too, and every test of the seven units of `MACRO_UNITS` passed there (136 of 136) on the low-order change | `make test` in `bash .ci/run`, `make test-units-macros` |
 | Target 1: BER 1e-3, 96 frames, 768 slots | 0 OOF, 0 LOP and 0 false pointer events on 4 × STS-192 over 96 frames (mixed standards, seed 11), which measures the target, with every one of 6,456 counter reads equal to the model (B1, B2, REI-L, B3, REI-P, PJE) and no mismatch among 57.8 million drop and 56.9 million transmit bytes. The 24-frame run of 1 × STS-768 (SDH, seed 12) checks that line mode under the same errors: 0 OOF, 0 LOP, 0 false pointer events and 6,168 counter reads equal | `make test` |
 | Target 2: AIS-P and RDI within the table's bounds | `alt_ais_ptr`, `ndf_after_justification`, `ci_corrupt_192c`, `reset_rx` and `reset_tx` pass against the model in CI, and `lof_under_aisl` (one run with the events on a SONET and an SDH port), back in `make test`, passed in `make test-top`. `lof_alone` (LOF without AIS-L on a SONET and an SDH port, in `make regress`) passes when run alone. `directed_ptr`, `rx_dec_h3` and `ais_timing_sweep`, now in `make regress`, passed when run with the `aoh_hoptr` RAM move, and these figures of `ais_timing_sweep` come from its run before the move: 548 LOP-P declarations, 537 of them within 400 cycles of the transmit H1 of the output head that carries them, reach every offset from 0 to 399 cycles before it, every one with all-ones H1H2 at the first or second H1 (at the first from 139 cycles before it) and the first all-ones byte at most 1.33 µs after declaration | `make test`, `make regress` |
 | Target 3: ±100 ppm, 256 frames | +100,−100 ppm (seed 13): no slip, 28,224 transmit decrements, every one of 768 heads within one justification of the model's ideal store (27,456 sent against 27,648), and the run passes. −100,+100 ppm (seed 14): no slip, 29,952 transmit increments, and the 768 tracked heads sent exactly the 29,184 justifications of the ideal store | `make test` |
 | Path overhead defects | `path_defects` (36 frames, seed 51), back in `make test`, passed in `make test-top`: PLM-P, PDI-P, VC-AIS, UNEQ-P, RDI-P, ERDI-P and LOM on SONET and SDH ports, with every path status, alarm state and event read, the drop AIS and the transmit G1 codes of add slots equal to the model. The 103-frame run (seed 52), last run before the per-slot RAM move, also raises and clears TIM-P and `TRACE_STABLE` on a 16-byte trace of a SONET and an SDH port and passes, with 5,928 path status, alarm state and event reads, 669 transmit G1 codes and 181 accepted trace bytes equal to the model | `make test-top`, `make regress` |
 | Target 2 for VT and TU: AIS-V within the table's bounds | `lo_vt15` (VT1.5, seed 61) and `lo_tu12` (TU-12, seed 62), now in `make regress`, passed against the model in their last runs, with every drop byte of the lane, its AIS-V and V5 marks and the region 9 tables compared. The first AIS-V drop byte came at most 4.5 µs (VT1.5, 29 onsets) and 3.7 µs (TU-12, 2 onsets) after the record that declared it, against 500 µs and 1,000 µs. With `--lo-alarm` (seed 63 in CI, seed 64 in `make regress`) the same scenarios pass with `VT_STATE`, `VT_EBC` and the transmit V5 and K4 of the lane compared | `make test`, `make regress` |
 | SNCP, bank copy and add groups | The selector acts once per row. `sncp_sf` (AIS-P and LOP-P, both inputs failed, a switch on a swap boundary), `sncp_sd_hold` (EXC and DEG with hold-off, wait-to-restore and revertive return), `sncp_snapshot` and `sncp_group` (STS-3c and STS-12c groups, in `make regress`) pass against the model. In these runs the bank copy, the writes refused during a copy or a pending swap, the map reads and the STS-3c add group set by its head alone agreed with the model. `sncp_snapshot` places AIS-P declarations on both sides of the row 3 snapshot on every port, and its 192 switches came at most 4,508 cycles after the input's H2, inside the required 38,880 cycles (125 µs). Random runs draw SNCP groups with defects on both sources | `make test`, `make regress` |
+| Faults found at the ports | Each has a run of `make test` that failed on the RTL before its mend and passes now. `poh_inc_hold` (seed 91): `REI_COUNT` 15 on every head after an increment from offsets 695, 782 and 608 (17 and 12 before), and `PATH_N_EBC` 2 after a hold that hides J1 and B3 of one SPE (3 before). `m0_pm_reset` (seed 92): {M0, M1} of 336 and 1,144 with `M0_EN` on 4 × STS-192 (255 before), and `PM_SECONDS` 0 after a transmit reset under a high `pm_strobe` (1 before). `spacing_swap` (seed 81): no output head justifies within 3 frames of the NDF of a map swap, a selector switch or a mode change (42 violations before). `lo_ndf_v2` (seed 65): V5 placed from the V2 of a VT NDF, with `VT_EBC` 0 (521 mismatches before). The `macros` run (`make regress`) reads `VT_CFG` and `TX_VT_CFG` back (24 wrong words before). The unit tests `hopoh/justify_poh`, `hopoh/hold_spe`, `alarm/rei_l_clip`, `csr/pm_reset`, `esgen/swap_spacing`, `lo/cfg_tables` (macro build) and `lo/ndf_v2` failed on the old RTL too | `make test`, `make regress` |
 | Per-slot tables at the top level | The M1 to M4 runs of the design review pass against the model: B3 and REI-P of STS-48c and STS-3c groups at 1e-3 (seeds 71 and 72) and every B3 count 0 without errors (seed 73), a map restart with configuration and counts read before and after (`map_restart`), a change of group types on a running SONET and SDH port with the map rewritten for the same frame boundary (`map_regroup`, seed 91) or two frames from the line in either order (`map_regroup_lag`, seed 92), and on 1 × STS-768 (`map_regroup_768`, seed 93), all three passed in `make test-top` with their lines of `dv/tests/regress.list` (174, 219 and 191 CPU s), every register's reset value after each reset (`reset_values`, 49,194 values), path records across a PM edge (`pm_straddle`), SNCP on EXC and DEG with `PATH_STATE` and `TCA_SUMMARY` (`sncp_sd_tca`), and PJE reads that meet their update (`pje_read_update`). Seed 73 runs in CI, the others in `make regress` | `make test`, `make regress` |
 | Random runs with cross-connect swaps | Random runs draw two to four bank swaps to other sources with multicast and protect mode, and the model follows the map. Seed 41 passes in CI, seed 42 in `make regress`, and 43 to 47 and 101 to 105 passed when run by hand. Seeds 102 to 104 first failed on a fault of the harness's payload trackers (zero bytes of unequipped groups, and a silent jump before a slot settled), which the scenarios `uneq_192c` and `jump_unsettled` of `make regress` now hold | `make test`, `make regress` |
 | Line and branch coverage | 98.6% of the lines and 98.1% of the branches of the RTL, every unit at 90% or more, and all 89 cover points of the test plan hit. Per unit, lines and branches: `alarm` 98.5% and 97.1%, `bermon` 95.9% and 95.9%, `common` 99.6% and 100%, `csr` 97.4% and 99.0%, `es` 98.5% and 94.8%, `hopoh` 99.3% and 100%, `hoptr` 98.7% and 98.5%, `lo` 99.5% and 98.6%, `ptrgen` 100% and 97.8%, `rxfrm` 100% and 98.2%, `rxline` 97.2% and 98.6%, `txoh` 97.7% and 99.5%, `xc` 100% and 95.7%. Every run and test of the lists passed: 7 top-level runs and 119 unit tests of 10 testbenches. Run in parts (`COV_PARTS`) with three jobs on the RTL of 024b551: 1,354 CPU s of unit builds and 18,583 CPU s of runs on a shared machine, not in CI. The check fails, because the `txoh` and SNCP model change of 02c8548 was merged after the `txoh` and `top` parts ran (Known issues, "Coverage below target") | `make coverage` |
@@ -225,11 +247,11 @@ are pessimistic and speeds are given per CPU second.
 | Per-slot state in RAM | `aoh_hoptr` 354,188 → 64,862 cells, 100,353 → 14,826 flops, 0 → 32 macros, 50,930 → 15,755 µm², +19 → +36 ps by the layout estimate. `aoh_hopoh` 449,257 → 115,002 cells, 135,203 → 27,278 flops, 102 → 150 macros, 93,565 → 54,038 µm², +39 → +22 ps. `aoh_bermon` 434,612 → 141,858 cells, 121,275 → 23,973 flops, 76 → 108 macros, 81,149 → 43,392 µm², +16 → +20 ps. Each run synthesized the one unit before and after its move; the unit tests of the three units pass in the default and the macro build. Since every deep table is tiled from the 64-word register file, the three units hold 32, 252 and 148 macros | `make synth UNITS=UNIT`, `make test-units-macros` |
 | Formal proofs | `afifo` (lost, duplicated or reordered words, overrun, leaving bound) in full and under resets of either side through the reset crossing (no word of an earlier reset read) to 40 steps on two clocks and 60 cycles on one clock, `ptr_fsm` (LOP from alternating AIS and normal pointers, NDF after a justification) in full, `rst_xing` (other half at rest since the last reset before either half is released, no request taking an earlier acknowledge, release within 16 and 18 cycles of a lone reset and 27 and 28 of a repeated one) in full on one clock, the release and request checks to 40 steps on two clocks and the 2- and 3-edge bounds in full on two clocks, with up to three edges of one clock between edges of the other, `csr` (one response per access within 37 cycles, SLVERR in receive reset, no late answer taken) to 80 cycles on one clock, every cover reached: 20 passed, 0 failed in 238.0 CPU s with the `es` and `xc` sets | `make formal` |
 | LCAS protocol models | The handshake of one LCAS VCG (three members, one add and one remove outstanding, errored packets and `PACKET_ERR`, late and lost returns, a member failure, a receive reset) passes with 151,461 states in 28 to 39 s on two threads, and the sink entry pipeline with 61,710 states in about 1 s. LCAS is specified but not built, so no test covers it yet | `make model` |
-| Mutants | 30 rows in `dv/mutants/mutants.tsv`. The per-slot RAM move removed the lines of rows 6, 8, 10, 12 and 26, and rows 32 to 36 were drawn in their place with the table's draw. Each row is killed by the unit test its row names, or is row 22, proved equivalent by its eqy proof, or row 3, waived with its reason. Row 36 survived every hoptr test and is killed by the new test `hoptr/h1_in_sweep/1` | `make mutants`, `make test` in `bash .ci/run` |
-| Unit test, proof and mutant CPU time | 1,686 CPU s for the 179 unit tests of `make test` (338 s of them for the 19 `esgen` tests, 326 s for the 26 `hoptr` tests and 240 s for the 9 `lo` tests), 474 CPU s for `make formal` and 354 CPU s for the 30 mutants in the last CI run. Each mutant runs the one test its row names and elaborates the design in slang before it | `bash .ci/run` |
-| Harness speed | The 256-frame runs of the last CI ran at 7,833 and 7,916 receive cycles per CPU second and the 96-frame run at 8,059, with eight jobs beside each other and an equivalence proof of three threads on the same machine. The default harness is now built with a compiler profile. The run of `make speed` on one core gave 6,867 to 8,538 receive cycles per CPU second before and 13,651 to 13,730 after (three runs each), and with two jobs the 256-frame runs ran at 13,986 and 13,730 and the 96-frame run at 11,768 (`doc/verification.rst`, "Test levels") | `bash .ci/run`, `make speed`, `make test-top` |
+| Mutants | 30 rows in `dv/mutants/mutants.tsv`. The per-slot RAM move removed the lines of rows 6, 8, 10, 12 and 26, and rows 32 to 36 were drawn in their place with the table's draw. Each row is killed by the unit test its row names, or is row 22, proved equivalent by its eqy proof, or row 3, waived with its reason. Row 36 survived every hoptr test and is killed by the new test `hoptr/h1_in_sweep/1` Rows 20, 23, 24, 25, 27, 30 and 33 follow their lines, which the mended RTL moved, and all 30 were killed in the last CI | `make mutants`, `make test` in `bash .ci/run` |
+| Unit test, proof and mutant CPU time | 819 CPU s for the 193 unit tests of `make test`, 300 CPU s for `make formal` and 178 CPU s for the 30 mutants in the last CI run. Each mutant runs the one test its row names and elaborates the design in slang before it | `bash .ci/run` |
+| Harness speed | In the last CI, with the compiler profile, the 256-frame runs ran at 23,768 and 23,022 receive cycles per CPU second (seeds 13 and 14) and the 96-frame run at 22,234 (seed 11), with eight jobs beside each other and four layouts on the same machine. The plain build ran at 6,867 to 8,538 receive cycles per CPU second in `make speed` on one core (`doc/verification.rst`, "Test levels") | `bash .ci/run`, `make speed` |
 | Regression | On commit `effbcbf` with five jobs: 381 of 381 jobs passed (every unit test of both lists, every top-level run of `top.list` and `regress.list` in the default, `nolo`, `noxc` and macro builds, `make formal`, lint, synthesis lint and the 30 mutants), in 3,779 s of wall time and 19,423 CPU seconds. Random seed 212 was added to `regress.list` as a known failure after that run, and passes since a fault of the drop tracker and one of the model were mended (`doc/verification.rst`, "Random runs"). An earlier run on `cd746bd` with four jobs passed 365 of 365 | `make regress JOBS=5` |
-| CI | 237 passed, 0 failed, no known failures, in 1,236 s of wall time and 6,269 s of CPU time in one pool of 8 jobs on a clean clone of `f901b20` with an empty home folder, with other work on the same machine. The pool's replay on two slots gave 3,138 s (52 minutes), against the 80-minute limit. The list then held `lof_under_aisl`, `b1_slip`, `path_defects` seed 51, `ndf_lead_port`, `los_b3`, `sncp_snapshot` and random seed 210, with the default harness built with a compiler profile. The last CI before them, on `a161ddf`, passed 228 in 8,175 CPU s with a replay of 68 minutes | `bash .ci/run` |
+| CI | 252 passed, 0 failed, no known failures, in 717 s of wall time and 4,264 s of CPU time in one pool of 8 jobs on a clean clone of `7f20856` with an empty home folder, beside four layouts on the same machine. The pool's replay on two slots gave 2,132 s (36 minutes), against the 80-minute limit | `bash .ci/run` |
 
 ## Repository layout
 
