@@ -84,35 +84,15 @@ test plan has one gap that is not a point of the list:
 Layout
 ------
 
-``make pnr`` lays out each unit apart on two cores (``NUM_CORES=2``). All
-twelve units pass at both corners with every net routed and no router DRC violation
-(README, "Layout of the units"). ``lo`` and ``ptrgen`` need more than the 40
-minutes of ``PNR_MINUTES`` on a loaded machine, so they were run with 60 to
-120 minutes. ``alarm`` and ``xc`` had needed as much, and their last layouts
-were run with 150 minutes and took 28.4 and 37.2 minutes. ``txoh`` passed at its second attempt. At the first
-its setup slack after global routing was −231 ps, and 29 ends missed after
-clock tree synthesis, on the path from the port ``in.tt`` through the request
-decode to the port ``lo.pre_j1``. The decode now starts from a registered
-transmit position, and the worst path left is from ``cfg.ctype`` through the
-same decode to ``lo.pre_j1``, with +130.9 ps at WC in the layout of the
-present RTL and synthesis settings, on three cores (+162.8 ps before
-synthesis kept the register names and submodule borders of ``txoh``,
-+101.0 ps before its pointer words lost their constant NDF bits).
-
-The earlier misses no longer apply. The register-file macros of ``es`` and
-``lo`` were packed 0.27 µm apart by the macro placer, and the router could not
-reach their pins. They are now placed by ``syn/pnr/macro_columns.tcl`` with
-14 µm channels, and ``lo`` passes with three 30 µm streets across its 38
-columns, where global routing had stalled near 11,200 tracks of overflow
-without them. The router faults of ``hopoh`` and ``bermon`` came from the
-abstract of the 128-word register file, whose M4 rails end 0.024 µm from its
-pins. Every deep table is now tiled from the 64-word file, and both units
-pass with the macro placer. The setup miss of ``bermon`` on the input path
-from ``cfg.ctype`` to a RAM read address was mostly hold repair on input
-paths, which the constraints now measure from the clock pin of one of the
-unit's own flops, and the path passes. ``xc`` stalled in global routing where
-its 1,536 selector inputs gathered in 200 µm of one edge, and
-``syn/pnr/pin_sides.tcl`` now spreads them over three edges.
+``make pnr`` lays out every unit of ``syn/synth.cfg`` apart on two cores
+(``NUM_CORES=2``). On 7f20856 all twelve pass at both corners with every net
+routed, no router DRC violation and the bound between the clocks met (README,
+"Layout of the units"). The tightest are ``alarm`` (+185.1 ps at WC, from
+``cfg_tx.ctype`` straight through to the shared-budget port ``ca.ca``), ``lo``
+(+201.5 ps) and ``txoh`` (+228.9 ps, from the shared-budget port ``lo.own``).
+Before the add-bus share of ``txoh`` and ``lo`` was registered, ``txoh``
+passed with +130.9 ps on a path into ``lo.pre_j1`` that the quarter budgets of
+both units left untimed across the boundary.
 
 Failing unit tests
 ------------------
@@ -143,9 +123,8 @@ Failing netlist checks
        of ``txoh`` keeps the RTL names of its registers, merges or drops none
        of them, and keeps the borders of ``aoh_txoh_regs``,
        ``aoh_txoh_trace``, ``aoh_txoh_path`` and ``aoh_txoh_line``, so that
-       the proof is split into parts. On the layout of acb49bb the parts
-       below were run, and all but one pass. A part that gives no answer
-       fails the check.
+       the proof is split into parts. On the layout of 7f20856 all parts but
+       one pass, and a part that gives no answer fails the check.
 
        .. list-table::
           :header-rows: 1
@@ -153,62 +132,31 @@ Failing netlist checks
           * - Part
             - Result
           * - Routed against synthesized netlist, register by register
-            - Proved in 0.6 minutes, 1.5 GB
+            - Proved in 0.2 minutes, 1.4 GB
           * - Top with the four submodules as boxes
             - Proved in under 0.1 minutes, 0.2 GB
           * - ``aoh_txoh_regs``
-            - Proved in 1.8 minutes, 1.4 GB
+            - Proved in 0.5 minutes, 1.4 GB
           * - ``aoh_txoh_line``
-            - Proved in 0.6 minutes, 0.7 GB
+            - Proved in 0.2 minutes, 0.6 GB
           * - ``aoh_txoh_trace``
-            - Proved in 0.9 minutes, 0.8 GB, with ``rst_n`` held for the
-              first two cycles. Without the reset two runs found no relation
-              between the registers, so this part says only that the two
-              agree after a reset.
+            - Proved in 0.6 minutes, 1.6 GB, without a reset
           * - ``aoh_txoh_path``
-            - No answer. With the reset held it ran out of its 9 GB memory
-              cap after 7.8 minutes (8.4 GB at its peak), with 281 outputs,
-              288 macro pins and 47,377 registers of the RTL against 47,312
-              of the netlist, and no compare point decided. Without the
-              reset, on a netlist that still merged equal registers and on
-              one thread of a loaded machine, it ran out of its 1,500 s
-              budget at 5.7 GB.
+            - No answer after 11.4 minutes, at 11.7 GB
 
-       The flat netlist, with only the register names kept, ran out of the
-       same memory cap after 17.5 minutes (8.6 GB at its peak) with its
-       synthesis stages left out. The proofs of the flat netlist of ed02d2e
-       had found no relation between the registers in 59 minutes, or run
-       out of time after 45 minutes. ``aoh_txoh_path`` holds the request
-       decode and the per-lane tables of 48 entries, whose reads by a
+       Earlier layouts gave the same result for ``aoh_txoh_path`` (out of a
+       9 GB cap after 7.8 minutes with the reset held, and out of time with
+       the flat netlist after 45 and 59 minutes). ``aoh_txoh_path`` holds the
+       request decode and the per-lane tables of 48 entries, whose reads by a
        six-bit round can pass their end in the RTL, where the reference of
        the check holds an unknown value. Splitting it into smaller modules,
-       for example one module a lane, was not tried.
-   * - ``make sim-netlist`` with ``ptrgen``, ``txoh``, ``alarm`` and ``xc``
-     - Not run to a verdict, so the check of these four units fails. Their
-       netlists were synthesized (``alarm`` and ``xc`` from d951596 and
-       ``txoh`` from e71774d, which bring their new RTL). The run was given 6
-       GB and two cores of the shared machine, so at most two harness builds
-       ran at a time, and the eight smaller units came first. The build with
-       the ``xc`` netlist was then started under a cap of 5.5 GiB of address
-       space. Its front end ran for 34 minutes (31 CPU minutes) at 3.4 GB
-       without finishing, against 13 CPU minutes for the whole front end of
-       ``bermon``, and was stopped for want of time. The builds with
-       ``ptrgen``, ``txoh`` and ``alarm`` were not started, for want of time.
-       Verilator's front end took 0.56 GB with the 1.5 MB netlist of ``csr``,
-       1.95 GB with the 8.7 MB of ``hoptr``, 3.39 GB with the 17 MB of
-       ``hopoh`` and 4.06 GB with the 19 MB of ``bermon``, but with the 41 MB
-       of ``xc`` it stayed at 3.4 GB, so the memory of the larger builds cannot
-       be told from the size of the netlist.
+       for example one module a lane, or bounding the index was not tried.
 
-Every other routed unit netlist is proved equal to its RTL, and every unit
-netlist of synthesis passes ``make netlist-reset``, the ``txoh`` netlist of
-acb49bb with its kept submodules among them. The check of ``lo`` and
-``alarm`` failed on netlists synthesized before two fixes: the answer error
-flag of the low-order transmit registers is now reset, and the
-consequent-action table of the alarm unit is cleared at a crossing reset. The
-top-level runs with the netlists of the other eight units pass
-(Verification, "Netlist checks"). The netlist checks are not part of CI, and
-the top-level runs with the netlists are the last step of ``make regress``.
+Every other routed unit netlist of 7f20856 is proved equal to its RTL, every
+unit netlist of synthesis passes ``make netlist-reset``, and the 8-frame
+top-level run with each of the twelve unit netlists passes
+(``make sim-netlist-all``). The netlist checks are not part of CI, and the
+top-level runs with the netlists are the last step of ``make regress``.
 
 Weaknesses
 ----------
@@ -220,14 +168,9 @@ Weaknesses
    * - Weakness
      - Reason
    * - Length of the netlist step of ``make regress``
-     - The harness with one unit netlist took 5 to 46 minutes to build on
-       the loaded machine, and its 8-frame run 67 to 562 CPU s, at 883 to
-       5,928 receive cycles per CPU second against about 7,900 for the RTL
-       harness in the last CI. The builds of the eight units that ran took
-       about 2.7 hours of wall time, two at a time, and the four largest
-       netlists will take longer. The step runs after the pool of
-       ``make regress`` and one unit at a time, so it adds several hours to
-       the regression.
+     - The twelve netlist runs of ``make sim-netlist-all`` took 32 minutes one
+       after the other on 7f20856, 1.4 to 4.7 minutes each with synthesis and
+       build, and their 8-frame runs 68 to 238 CPU s.
    * - Checkers of a replaced unit
      - The checkers that bind into the modules of the unit that runs as a
        netlist are left out of its build, so a netlist run checks that unit
@@ -304,9 +247,10 @@ Weaknesses
        shows that reset brings every control output to a known value, not
        that traffic keeps it known. Fields that a valid, a request or a
        command qualifies are not checked (``dv/netlist/data_outputs.txt``).
-       The top-level run with a netlist is two-state in Verilator, so it
-       checks the function of the netlist and not its unknown values, and it
-       runs without the checkers of the replaced unit. The whole block's
+       The top-level run with a netlist is built with the two-state options
+       of the Verilator harness, so it checks the function of the netlist and
+       not its unknown values, and it runs without the checkers of the
+       replaced unit. The whole block's
        netlist is not simulated.
    * - Release after a repeated reset of one domain
      - A reset that comes while the request of an earlier reset is still up

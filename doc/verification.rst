@@ -2475,6 +2475,14 @@ below gives that commit.
 Results
 ~~~~~~~
 
+On commit 7f20856 every unit netlist passed ``make netlist-reset``, and
+``make sim-netlist-all`` passed 12 of 12 units, each 8-frame run taking 68 to
+238 CPU s (``alarm`` the longest) and each unit 1.4 to 4.7 minutes with
+synthesis and build. The netlist of ``xc`` first failed the reset check on
+``hold.round``, a field that ``hold.slot`` qualifies, which is now listed in
+``dv/netlist/data_outputs.txt``, and then passed. The table below is from
+earlier commits.
+
 The top-level runs below used the default ``NETLIST_ARGS``. The netlists were
 synthesized from commit 0761c94, and those of ``alarm`` and ``xc`` from
 d951596, which brings their new RTL. No other unit's RTL differs between the

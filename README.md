@@ -90,9 +90,9 @@ logic on both sides. These are still open:
 | Item | State |
 | --- | --- |
 | Regression | `make regress` has not been run on the present tree |
-| Equivalence of `txoh` | Every part of the routed netlist is proved except the submodule `aoh_txoh_path`, whose proof against its RTL ran out of memory, so the check fails (two attempts, `doc/known-issues.rst`, "Failing netlist checks") |
+| Equivalence of `txoh` | Every part of the routed netlist of 7f20856 is proved except the submodule `aoh_txoh_path`, whose proof against its RTL gave no answer, so the check fails (`doc/known-issues.rst`, "Failing netlist checks") |
 | Coverage | Every run passed, every unit at 90% or more and 89 of 89 cover points on the RTL of 024b551. The RTL of seven units, the model and the harness changed since, so `make coverage` must run again on the present tree and the check fails |
-| Netlist top-level runs | Eight of the twelve unit netlists pass (`make sim-netlist-all`, now part of `make regress`). `ptrgen`, `alarm`, `xc` and `txoh` have not been run |
+| Netlist checks | Done on 7f20856: every unit netlist passes `make netlist-reset` and the 8-frame top-level run of `make sim-netlist-all` (12 of 12) |
 
 The figures of the last full checks are under "Layout of the units" and
 "Measured results".
@@ -187,38 +187,36 @@ either corner. `make equiv` proves the routed netlist of each unit equal to
 its RTL. The commands of the router and the checker, and how the table is
 read from the flow's reports, are described in `tools/README.rst`.
 
-The units were laid out from commit 9599fb0, `xc` again from b0c85d5 with its
-pin sides from `syn/pnr/pin_sides.tcl`, and `txoh` from acb49bb, whose
-synthesis keeps the RTL names of its registers, merges none of them and keeps
-the borders of its four submodules, so that each submodule can be proved
-against its own RTL. `alarm` and `xc` were laid out again from
-653b94c, after the SNCP selector of `xc` came to run at every row start on the
-SF and SD that `alarm` latches there. The proof of `alarm` and the first 16
-minutes of the `xc` layout shared two cores. The present tree keeps the RTL
-and settings of these runs. Every unit passes: every net is routed, the router
-reports no DRC violation, and no setup or hold slack is negative at either corner. Cells
-leave out taps, fillers and decaps, and the minutes are the wall time of the
-layout on two cores (three for `txoh`) of a machine loaded with other runs. The equivalence
-minutes include the synthesis that `make equiv` runs first. The proof of
-`txoh` is split into parts, and one of them, `aoh_txoh_path` against its RTL,
-gave no answer, so that check fails (`doc/known-issues.rst`, "Failing netlist
-checks").
+Every unit was laid out, proved and checked from commit 7f20856, which holds
+the RTL and settings of the present tree (the later commits change documents
+and the netlist reset check's list of data outputs only). Every unit passes:
+every net is routed, the router reports no DRC violation, no setup or hold
+slack is negative at either corner, and the paths between the clocks meet
+their bound. Cells leave out taps, fillers and decaps. The minutes are the
+wall time of the layout on two cores, four layouts at a time, and of the
+proof with the synthesis that `make equiv` runs first, three proofs at a time.
+The proof of `txoh` is split into parts, and one of them, `aoh_txoh_path`
+against its RTL, gave no answer, so that check fails (`doc/known-issues.rst`,
+"Failing netlist checks").
 
-| Unit | Cells | Macros | Area (µm²) | Utilization | Setup WC, BC (ps) | Hold WC, BC (ps) | Layout (min) | Equivalence (min) |
-| --- | ---: | ---: | ---: | ---: | --- | --- | ---: | ---: |
-| `csr` | 15,090 | 0 | 1,910 | 35% | +1,368.1, +1,483.9 | +27.4, +16.6 | 2.2 | 0.5 |
-| `rxfrm` | 15,820 | 0 | 1,980 | 49% | +1,607.2, +2,020.7 | +11.9, +13.4 | 5.0 | 1.1 |
-| `rxline` | 43,785 | 0 | 6,759 | 48% | +1,503.5, +1,956.2 | +17.8, +15.5 | 7.3 | 1.1 |
-| `hoptr` | 77,548 | 32 | 17,224 | 49% | +1,180.4, +1,785.3 | +18.1, +13.7 | 8.9 | 3.3 |
-| `hopoh` | 155,131 | 252 | 78,340 | 32% | +1,313.1, +1,990.0 | +16.3, +10.1 | 13.1 | 6.4 |
-| `bermon` | 178,477 | 148 | 54,815 | 32% | +1,083.5, +1,746.0 | +10.4, +12.8 | 16.0 | 4.4 |
-| `alarm` | 339,285 | 33 | 49,306 | 50% | +920.4, +1,272.6 | +32.8, +20.6 | 28.4 | 16.4 |
-| `es` | 114,489 | 192 | 59,325 | 32% | +922.2, +1,668.3 | +11.5, +10.3 | 9.8 | 2.1 |
-| `ptrgen` | 266,927 | 0 | 36,895 | 49% | +765.2, +1,610.7 | +29.6, +23.7 | 23.6 | 9.7 |
-| `xc` | 336,735 | 192 | 115,195 | 42% | +896.7, +1,582.8 | +42.1, +17.7 | 37.2 | 4.3 |
-| `txoh` | 394,834 | 50 | 70,221 | 50% | +130.9, +829.9 | +31.4, +21.3 | 32.1 | no answer |
-| `lo` | 214,454 | 840 | 218,334 | 32% | +287.3, +888.8 | +42.0, +19.5 | 30.9 | 12.6 |
+| Unit | Cells | Macros | Area (µm²) | Utilization | Setup WC, BC (ps) | Hold WC, BC (ps) | Crossing (ps) | Layout (min) | Equivalence (min) |
+| --- | ---: | ---: | ---: | ---: | --- | --- | ---: | ---: | ---: |
+| `rxfrm` | 15,820 | 0 | 1,980 | 49% | +1,607.2, +2,020.7 | +11.9, +13.4 | - | 0.6 | 0.1 |
+| `rxline` | 43,785 | 0 | 6,759 | 48% | +1,503.5, +1,956.2 | +17.8, +15.5 | - | 1.1 | 0.2 |
+| `hoptr` | 77,548 | 32 | 17,224 | 49% | +1,180.4, +1,785.3 | +18.1, +13.7 | - | 1.8 | 0.5 |
+| `hopoh` | 155,673 | 252 | 78,493 | 32% | +1,399.3, +2,021.0 | +18.9, +12.2 | - | 4.7 | 0.9 |
+| `bermon` | 178,477 | 148 | 54,815 | 32% | +1,083.5, +1,746.0 | +10.4, +12.8 | - | 5.0 | 1.0 |
+| `es` | 109,467 | 192 | 59,088 | 32% | +863.9, +1,251.0 | +28.4, +19.7 | +1,459.3 | 2.8 | 0.4 |
+| `csr` | 15,110 | 0 | 1,907 | 35% | +522.0, +669.7 | +28.3, +16.3 | +1,453.1 | 0.6 | 0.1 |
+| `alarm` | 333,468 | 33 | 49,361 | 50% | +185.1, +477.0 | +18.9, +16.9 | +992.7 | 8.2 | 1.9 |
+| `ptrgen` | 269,972 | 0 | 37,143 | 49% | +658.6, +1,170.0 | +40.2, +18.2 | - | 5.1 | 2.1 |
+| `xc` | 340,050 | 192 | 115,565 | 42% | +895.3, +1,609.9 | +39.7, +24.0 | - | 11.6 | 1.4 |
+| `txoh` | 389,595 | 50 | 69,644 | 49% | +228.9, +528.4 | +29.6, +19.9 | - | 9.2 | no answer |
+| `lo` | 219,960 | 840 | 218,806 | 32% | +201.5, +489.6 | +35.3, +12.3 | no path | 13.8 | 1.0 |
 
+The worst setup paths at WC are `lo` from `in.qt` into its position stage,
+`alarm` from `cfg_tx.ctype` straight through to `ca.ca`, a shared-budget port,
+and `txoh` from `lo.own`, a shared-budget port, into its payload stage.
 
 ## Measured results
 
@@ -240,8 +238,8 @@ are pessimistic and speeds are given per CPU second.
 | Per-slot tables at the top level | The M1 to M4 runs of the design review pass against the model: B3 and REI-P of STS-48c and STS-3c groups at 1e-3 (seeds 71 and 72) and every B3 count 0 without errors (seed 73), a map restart with configuration and counts read before and after (`map_restart`), a change of group types on a running SONET and SDH port with the map rewritten for the same frame boundary (`map_regroup`, seed 91) or two frames from the line in either order (`map_regroup_lag`, seed 92), and on 1 × STS-768 (`map_regroup_768`, seed 93), all three passed in `make test-top` with their lines of `dv/tests/regress.list` (174, 219 and 191 CPU s), every register's reset value after each reset (`reset_values`, 49,194 values), path records across a PM edge (`pm_straddle`), SNCP on EXC and DEG with `PATH_STATE` and `TCA_SUMMARY` (`sncp_sd_tca`), and PJE reads that meet their update (`pje_read_update`). Seed 73 runs in CI, the others in `make regress` | `make test`, `make regress` |
 | Random runs with cross-connect swaps | Random runs draw two to four bank swaps to other sources with multicast and protect mode, and the model follows the map. Seed 41 passes in CI, seed 42 in `make regress`, and 43 to 47 and 101 to 105 passed when run by hand. Seeds 102 to 104 first failed on a fault of the harness's payload trackers (zero bytes of unequipped groups, and a silent jump before a slot settled), which the scenarios `uneq_192c` and `jump_unsettled` of `make regress` now hold | `make test`, `make regress` |
 | Line and branch coverage | 98.6% of the lines and 98.1% of the branches of the RTL, every unit at 90% or more, and all 89 cover points of the test plan hit. Per unit, lines and branches: `alarm` 98.5% and 97.1%, `bermon` 95.9% and 95.9%, `common` 99.6% and 100%, `csr` 97.4% and 99.0%, `es` 98.5% and 94.8%, `hopoh` 99.3% and 100%, `hoptr` 98.7% and 98.5%, `lo` 99.5% and 98.6%, `ptrgen` 100% and 97.8%, `rxfrm` 100% and 98.2%, `rxline` 97.2% and 98.6%, `txoh` 97.7% and 99.5%, `xc` 100% and 95.7%. Every run and test of the lists passed: 7 top-level runs and 119 unit tests of 10 testbenches. Run in parts (`COV_PARTS`) with three jobs on the RTL of 024b551: 1,354 CPU s of unit builds and 18,583 CPU s of runs on a shared machine, not in CI. The check fails, because the `txoh` and SNCP model change of 02c8548 was merged after the `txoh` and `top` parts ran (Known issues, "Coverage below target") | `make coverage` |
-| Layout of the units | All twelve units pass at both corners with every net routed and no router DRC violation. The worst setup slack is +130.9 ps at WC (`txoh`) and the worst hold slack +10.1 ps at BC (`hopoh`). Each unit took 2 to 37 minutes on two cores, `txoh` 32 minutes on three (table under "Layout of the units") | `make pnr` |
-| Equivalence of the routed unit netlists | The routed netlists of eleven units are proved equal to their RTL, with every RAM macro compared at its pins, in 0.5 to 16.4 minutes each with the synthesis it runs first. The routed `txoh` netlist of acb49bb is proved equal to its synthesized netlist register by register in 0.6 minutes, and the top of that netlist with its submodules as boxes, `aoh_txoh_regs` and `aoh_txoh_line` are proved equal to their RTL in under 0.1, 1.8 and 0.6 minutes, `aoh_txoh_trace` in 0.9 minutes after a reset of two cycles. The proof of `aoh_txoh_path` ran out of its 9 GB memory cap after 7.8 minutes with no compare point decided, so the `txoh` check fails | `make equiv UNITS=txoh` |
+| Layout of the units | All twelve units pass at both corners with every net routed, no router DRC violation and the bound between the clocks met, laid out from 7f20856. The worst setup slack is +185.1 ps at WC (`alarm`), the worst hold slack +10.4 ps (`bermon` at WC), and the worst crossing slack +992.7 ps (`alarm`). Each unit took 0.6 to 13.8 minutes on two cores (table under "Layout of the units") | `make pnr` |
+| Equivalence of the routed unit netlists | The routed netlists of eleven units of 7f20856 are proved equal to their RTL, with every RAM macro compared at its pins, in 0.1 to 2.1 minutes each with the synthesis it runs first. The routed `txoh` netlist is proved equal to its synthesized netlist register by register (0.2 minutes), and the top of that netlist with its submodules as boxes, `aoh_txoh_regs`, `aoh_txoh_trace` and `aoh_txoh_line` are proved equal to their RTL. The proof of `aoh_txoh_path` gave no answer after 11.4 minutes at 11.7 GB, so the `txoh` check fails | `make equiv` |
 | Synthesis of the whole block | Synthesized as one design: 1,653,600 cells, 410,319 flops, 1,739 macros (1,499 `fakeregfile_64x64` and 240 `fakeram7_256x32`, 8.11 Mbit), 649,244 µm², in 22.0 minutes on two threads. The layout estimate meets the clock with 6 ps to spare (one figure for the design), and the slack before repair is −5,331 ps on `rx_clk` (`aoh_lo`) and −10,723 ps on `tx_clk` (`aoh_es`). The sum of the units is 1,662,934 cells, 410,980 flops, 1,739 macros and 650,843 µm², and every unit meets the clock by the layout estimate, with 4 ps (`txoh`) to 848 ps (`csr`) to spare. The synthesis before the per-slot RAM move gave 2,550,489 cells and 701,702 flops as the sum of the units | `make synth-block` |
 | Synthesis of `aoh_lo` | 80,436 cells, 10,387 flops, 840 `fakeregfile_64x64` macros (3.44 Mbit), 201,363 µm². Worst setup slack by the layout estimate +50 ps. Before repair −7,286 ps on `rx_clk` and −3,781 ps on `tx_clk` | `make synth` |
 | Per-slot state in RAM | `aoh_hoptr` 354,188 → 64,862 cells, 100,353 → 14,826 flops, 0 → 32 macros, 50,930 → 15,755 µm², +19 → +36 ps by the layout estimate. `aoh_hopoh` 449,257 → 115,002 cells, 135,203 → 27,278 flops, 102 → 150 macros, 93,565 → 54,038 µm², +39 → +22 ps. `aoh_bermon` 434,612 → 141,858 cells, 121,275 → 23,973 flops, 76 → 108 macros, 81,149 → 43,392 µm², +16 → +20 ps. Each run synthesized the one unit before and after its move; the unit tests of the three units pass in the default and the macro build. Since every deep table is tiled from the 64-word register file, the three units hold 32, 252 and 148 macros | `make synth UNITS=UNIT`, `make test-units-macros` |
