@@ -680,6 +680,15 @@ void PlanAgent::expect(uint32_t addr, uint32_t mask, uint32_t want, int resp, co
 }
 
 void PlanAgent::start(const ScenarioEvent& event, uint64_t frame) {
+  if (event.action == "check" && event.args.at(0) == "reg") {
+    // check reg ADDR VALUE [MASK]: one read of a register, all hexadecimal
+    const uint32_t addr = static_cast<uint32_t>(std::stoul(event.args.at(1), nullptr, 16));
+    const uint32_t want = static_cast<uint32_t>(std::stoul(event.args.at(2), nullptr, 16));
+    const uint32_t mask = event.args.size() > 3 ? static_cast<uint32_t>(std::stoul(event.args[3], nullptr, 16)) : 0xFFFFFFFFu;
+    std::printf("frame %" PRIu64 ": check register 0x%05x, expect 0x%x under mask 0x%x\n", frame, addr, want, mask);
+    expect(addr, mask, want & mask, 0, "frame " + std::to_string(frame) + " register");
+    return;
+  }
   if (event.action == "check") {
     const uint32_t base = AOH_REGION_BASE(AOH_REGION_RXLINE) + AOH_RXLINE_PORT(event.port);
     const uint32_t want = static_cast<uint32_t>(std::stoul(event.args.at(1), nullptr, 16));
