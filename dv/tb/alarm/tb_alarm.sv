@@ -1772,6 +1772,92 @@ module tb_alarm;
     compare_all("after transmit reset");
   endtask
 
+  // Control registers read back as written however often they are read, and keep acting
+  task automatic test_ctrl_regs(input int rounds);
+    logic [15:0] ctrl_addr [4];
+    logic [31:0] ctrl_mask [4];
+    logic [31:0] ctrl_value[4];
+    logic [31:0] value;
+    int slot;
+    int order;
+    ctrl_addr = '{16'h0000, 16'h0008, 16'h000C, 16'h0018};
+    ctrl_mask = '{32'h0000_0001, 32'h0000_01FF, 32'h0000_007F, 32'h0000_FFFF};
+    for (int i = 0; i < rounds; i++) begin
+      $display("ctrl_regs: round %0d of %0d, repeated reads of the control registers", i + 1, rounds);
+      set_config(1'b1);
+      clear_defects();
+      settle();
+      for (int r = 0; r < 4; r++) begin
+        logic [31:0] written;
+        written = $urandom;
+        if (r < 3) written[0] = 1'b1;
+        ctrl_value[r] = written & ctrl_mask[r];
+        reg_write(ctrl_addr[r], written);
+      end
+      ca_enable = 16'(ctrl_value[3]);
+
+      // Each register twice in a row, then in a random order between other accesses,
+      // ending on CA_ENABLE so that its actions are judged after a read
+      for (int k = 0; k < 24; k++) begin
+        order = (k < 8) ? k / 2 : (k == 23) ? 3 : $urandom_range(3, 0);
+        reg_read(ctrl_addr[order], value);
+        if (value != ctrl_value[order])
+          fail($sformatf("ctrl_regs: read %0d of %04h gave %08h, written %08h", k, ctrl_addr[order], value,
+                         ctrl_value[order]));
+        unique case ($urandom_range(3, 0))
+          0: reg_read(16'h0004, value);
+          1: reg_read(16'h1000 + 16'(4 * $urandom_range(SLOTS - 1, 0)), value);
+          2: reg_write(16'h2000 + 16'(4 * $urandom_range(SLOTS - 1, 0)), 32'h0);
+          default: ;
+        endcase
+      end
+
+      // The actions of the read CA_ENABLE against path and section defects
+      for (int n = 0; n < 96; n++) begin
+        logic [6:0] flags;
+        flags = 7'(1 << $urandom_range(3, 0));
+        if ($urandom_range(3, 0) == 0) flags = 7'b0000101;
+        send_poh(head_of($urandom_range(SLOTS - 1, 0)), flags, 4'd0);
+      end
+      for (int p = 0; p < PORTS; p++) begin
+        if ($urandom_range(2, 0) == 0) set_port(p, 6'b001000);
+      end
+      settle();
+      drop_checking = 1'b1;
+      compare_all("ctrl_regs");
+      drop_checking = 1'b0;
+    end
+
+    // irq from one masked slot event, kept over reads of IRQ_CTRL and SLOT_MASK
+    $display("ctrl_regs: irq over reads of IRQ_CTRL and SLOT_MASK");
+    set_config(1'b0);
+    clear_defects();
+    settle();
+    reg_write(16'h0000, 32'h1);
+    reg_write(16'h0008, 32'h1FF);
+    reg_write(16'h000C, 32'h0);
+    for (int s = 0; s < SLOTS; s++) reg_write(16'h2000 + 16'(4 * s), 32'h1FF);
+    for (int p = 0; p < PORTS; p++) reg_write(16'h0050 + 16'(4 * p), 32'h7F);
+    repeat (6) @(posedge tx_clk);
+    if (irq) fail("ctrl_regs: irq with no event");
+    slot = $urandom_range(SLOTS - 1, 0);
+    send_poh(slot, 7'b0000010, 4'd0);
+    settle();
+    if (!irq) fail($sformatf("ctrl_regs: no irq for the event of slot %0d", slot));
+    for (int k = 0; k < 6; k++) begin
+      reg_read((k % 2 == 0) ? 16'h0000 : 16'h0008, value);
+      repeat (6) @(posedge tx_clk);
+      if (!irq) fail($sformatf("ctrl_regs: irq low after read %0d of %s", k, (k % 2 == 0) ? "IRQ_CTRL" : "SLOT_MASK"));
+    end
+    reg_write(16'h0000, 32'h0);
+    reg_read(16'h0000, value);
+    reg_read(16'h0000, value);
+    repeat (6) @(posedge tx_clk);
+    if (irq || value != 0) fail("ctrl_regs: irq or IRQ_CTRL set after EN was cleared");
+    send_poh(slot, 7'd0, 4'd0);
+    settle();
+  endtask
+
 `include "vt_tests.svh"
 
   // Watchdog
@@ -1903,6 +1989,7 @@ module tb_alarm;
       "snapshot": test_snapshot();
       "member_lopc": test_member_lopc(6);
       "ca_enable": test_ca_enable(8);
+      "ctrl_regs": test_ctrl_regs(3);
       "group_ais": test_group_ais(6);
       "latency_sweep": test_latency_sweep();
       "sfsd": test_sfsd(6);
