@@ -167,6 +167,13 @@ Weaknesses
 
    * - Weakness
      - Reason
+   * - The ``irq`` output in the top-level runs
+     - The model takes no part of ``irq``, so no top-level run compares it,
+       and only ``alarm_ctrl_read`` writes ``IRQ_CTRL.EN``. It is checked
+       in the alarm unit tests ``events`` and ``ctrl_regs`` only. The
+       register reads of ``alarm_ctrl_read`` show at the ports of ``aoh_top``
+       a fault that clears ``IRQ_CTRL``, but a fault in the path from the
+       event bits to ``irq`` would pass every top-level run.
    * - Length of the netlist step of ``make regress``
      - The twelve netlist runs of ``make sim-netlist-all`` took 32 minutes one
        after the other on 7f20856, 1.4 to 4.7 minutes each with synthesis and

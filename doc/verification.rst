@@ -41,7 +41,9 @@ Test lists
        and does not fail ``make test``, and a listed run that passes is
        reported with a note. ``--frames`` is ignored when runs are matched.
    * - ``dv/mutants/mutants.tsv``
-     - The one-line RTL faults, each with the unit test that must catch it
+     - The one-line RTL faults, deliberate test bugs that ``make mutants``
+       applies to a copy of the sources only, each with the unit test that
+       must catch it
        (``<unit>/<name>/<seed>`` of that unit's ``tests.list``). A row that
        gives only the unit runs the whole list until a test fails, as a newly
        drawn row does until its test is chosen.
@@ -200,8 +202,8 @@ passed 237 jobs in 6,269 CPU s, and its two-slot replay gave 3,138 s
        ``--lo-alarm`` (seed 63), ``path_defects`` (36 frames, seed 51), of
        the per-slot table runs below the M1 run without errors,
        ``ndf_lead_port`` and ``los_b3``, which hold the two faults of random
-       seed 212, ``poh_inc_hold``, ``m0_pm_reset``, ``spacing_swap`` and
-       ``lo_ndf_v2``
+       seed 212, ``poh_inc_hold``, ``m0_pm_reset``, ``spacing_swap``,
+       ``lo_ndf_v2`` and ``alarm_ctrl_read``
      - ``ais_timing_sweep``, ``directed_ptr``, ``rx_dec_h3``, ``sncp_group``,
        ``sncp_los_revert``, ``lo_tu12`` with ``--lo-alarm`` (seed 64),
        ``lo_vt15`` and ``lo_tu12`` without ``--lo-alarm`` (seeds 61 and 62),
@@ -210,7 +212,8 @@ passed 237 jobs in 6,269 CPU s, and its two-slot replay gave 3,138 s
    * - Other builds
      - One short run each of ``nolo`` and ``noxc``
      - The random runs of ``nolo`` and ``noxc`` (seeds 46 and 47), the
-       ``macros`` run and ``make test-units-macros``
+       ``macros`` runs (seed 33 and ``alarm_ctrl_read``) and ``make
+       test-units-macros``
    * - Random runs
      - Seed 210 on 4 × STS-192, with SNCP groups and switches
      - Seeds 41 to 45, 101 to 105, 212, 213 and the SNCP seeds 202, 205, 208
@@ -461,6 +464,29 @@ before the mend they hold and pass on the present RTL:
      - Eight VTs moved by NDF or by three new pointers with the old, the new,
        both or neither offset in the V2 frame, and one NDF back
 
+``alarm_ctrl_read`` (seed 93, 14 frames, ``--std sonet,sdh,sonet,sdh``) writes
+``IRQ_CTRL`` 1, ``SLOT_MASK`` 0x1A5, ``PORT_MASK`` 0x5A and ``CA_ENABLE``
+0x0F0F in frame 2. Frame 3 reads each of the four twice in a row and frame 4
+five times more in another order, ending on ``CA_ENABLE``, and every read must
+give the written value (``check reg``). With that ``CA_ENABLE``, UNEQ-P gives
+AIS downstream on the SONET ports, so C2 0x00 on STS-1 #11 of port 0 from
+frame 5 must bring AIS-P on its transmit output, which the model checks. A
+copy of the RTL whose control registers take the write data of every cycle
+without a write (mutant row 37) failed 10 of the 14 reads, each giving 0, and
+the model found the AIS-P missing, in the default and in the macro build. The run is in ``make test`` on the default
+build and in ``make regress`` on the macro build. It took 34 CPU s on the
+default build and 90 CPU s on the macro build, with other jobs running beside
+it.
+
+The alarm unit test ``ctrl_regs`` (seed 52) writes random values to the four
+registers in three rounds with random standards and group maps. It reads
+each twice in a row and then 16 times in a random order, between reads of
+``IRQ_STATUS`` and ``SLOT_STATE`` and writes of 0 to ``SLOT_EVENT``, and then
+compares the actions of 96 path defects and TIM-S on random ports with the
+written ``CA_ENABLE``. Last, ``irq`` raised by the PLM-P event of one slot
+must stay high over three reads each of ``IRQ_CTRL`` and ``SLOT_MASK`` and
+fall once ``IRQ_CTRL.EN`` is cleared.
+
 Clock offset runs
 -----------------
 
@@ -637,9 +663,12 @@ by their payload. The run took 103 CPU s.
 Mutants
 -------
 
-A unit's share of the 30 one-line faults is drawn into
-``dv/mutants/mutants.tsv`` once its own tests pass (``make mutants-draw
-UNIT=<unit>``). ``make mutants`` applies each row to a copy of the sources,
+The rows of ``dv/mutants/mutants.tsv`` are deliberate test bugs, applied to
+a copy of the sources and never to the product. A unit's share of the 30 drawn
+one-line faults is drawn into the table once its own tests pass (``make
+mutants-draw UNIT=<unit>``). Row 37 was not drawn: it is a fault reported from
+outside, which passed every test of the lists and is kept in the table with
+the test written for it. ``make mutants`` applies each row to a copy of the sources,
 checks that the copy elaborates and compiles, and runs the unit test that the
 row names (a row that names only its unit runs the unit's list until a test
 fails). A row that every test passes counts only when
@@ -692,6 +721,17 @@ copy in frame 16, where the LOP window of those slots ends one frame late.
      - Killed by ``oof_lof`` seed 1 of ``dv/tb/rxfrm``, whose B2 counts of
        every port read X against 0. Run as a whole list, the copy first passed
        ``align_192`` and ``align_768``, which do not compare the B2 counts.
+   * - 37
+     - ``aoh_alarm_regs.sv`` line 117, the write condition of ``IRQ_CTRL``,
+       ``SLOT_MASK``, ``PORT_MASK`` and ``CA_ENABLE`` negated
+       (``access && we`` to ``!(access && we)``). A write then lands one
+       cycle late, and a read of one of the four, which carries write data 0,
+       clears it.
+     - Passed all 27 earlier alarm unit tests, which read each of the four
+       at most once after writing it. Killed by the alarm unit test
+       ``ctrl_regs`` seed 52, whose second read of ``IRQ_CTRL`` gives 0, and
+       at the ports of ``aoh_top`` by the top-level run ``alarm_ctrl_read``
+       (below, "Scenario runs").
 
 Random runs
 -----------
@@ -2099,6 +2139,10 @@ The runs use these options and scenario actions.
    * - ``cycle N`` after a register action
      - Holds the action back by ``N`` receive cycles, as ``row N`` does by
        rows.
+   * - ``check reg ADDR VALUE [MASK]``
+     - Reads the register at AXI address ``ADDR`` and fails the run unless
+       it answers OKAY with ``VALUE`` under ``MASK`` (all ones when left
+       out), all hexadecimal. Checks of one frame are read in file order.
 
 Counters read across a justification or a reset are judged by their sum. Each
 read must lie in the model's span around the read, as before, and the sum of
