@@ -544,6 +544,17 @@ module tb_alarm;
     reg_access(1'b0, address, '0, value);
   endtask
 
+  // Enable irq with the given masks, clear every slot and port event, and expect irq low
+  task automatic arm_irq(input string where, input logic [31:0] slot_mask, input logic [31:0] port_mask);
+    reg_write(16'h0000, 32'h1);
+    reg_write(16'h0008, slot_mask);
+    reg_write(16'h000C, port_mask);
+    for (int s = 0; s < SLOTS; s++) reg_write(16'h2000 + 16'(4 * s), 32'h1FF);
+    for (int p = 0; p < PORTS; p++) reg_write(16'h0050 + 16'(4 * p), 32'h7F);
+    repeat (6) @(posedge tx_clk);
+    if (irq) fail($sformatf("%s: irq with no event", where));
+  endtask
+
   // Settling and the full comparison of the transmit tables
   task automatic settle();
     repeat (SETTLE_RX) @(posedge rx_clk);
@@ -1144,13 +1155,7 @@ module tb_alarm;
     set_config(1'b0);
     clear_defects();
     settle();
-    reg_write(16'h0000, 32'h1);
-    reg_write(16'h0008, 32'h1FF);
-    reg_write(16'h000C, 32'h7F);
-    for (int s = 0; s < SLOTS; s++) reg_write(16'h2000 + 16'(4 * s), 32'h1FF);
-    for (int p = 0; p < PORTS; p++) reg_write(16'h0050 + 16'(4 * p), 32'h7F);
-    repeat (6) @(posedge tx_clk);
-    if (irq) fail("events: irq with no event");
+    arm_irq("events", 32'h1FF, 32'h7F);
 
     for (int i = 0; i < 12; i++) begin
       logic [6:0] flags;
@@ -1833,13 +1838,7 @@ module tb_alarm;
     set_config(1'b0);
     clear_defects();
     settle();
-    reg_write(16'h0000, 32'h1);
-    reg_write(16'h0008, 32'h1FF);
-    reg_write(16'h000C, 32'h0);
-    for (int s = 0; s < SLOTS; s++) reg_write(16'h2000 + 16'(4 * s), 32'h1FF);
-    for (int p = 0; p < PORTS; p++) reg_write(16'h0050 + 16'(4 * p), 32'h7F);
-    repeat (6) @(posedge tx_clk);
-    if (irq) fail("ctrl_regs: irq with no event");
+    arm_irq("ctrl_regs", 32'h1FF, 32'h0);
     slot = $urandom_range(SLOTS - 1, 0);
     send_poh(slot, 7'b0000010, 4'd0);
     settle();
