@@ -1412,6 +1412,25 @@ module tb_alarm;
     compare_all("latency_sweep");
   endtask
 
+  // Path defects on 96 random heads and TIM-S on random ports, whose actions depend on
+  // CA_ENABLE, then every slot's action compared
+  task automatic ca_enable_defects(input string where);
+    for (int n = 0; n < 96; n++) begin
+      int head;
+      logic [6:0] flags;
+      head  = head_of($urandom_range(SLOTS - 1, 0));
+      flags = 7'(1 << $urandom_range(3, 0));
+      if ($urandom_range(3, 0) == 0) flags = 7'b0000101;
+      send_poh(head, flags, 4'd0);
+    end
+    for (int p = 0; p < PORTS; p++) begin
+      if ($urandom_range(2, 0) == 0) set_port(p, 6'b001000);
+    end
+    settle();
+    drop_checking = 1'b1;
+    compare_all(where);
+  endtask
+
   // Optional actions of CA_ENABLE against random path defects on heads
   task automatic test_ca_enable(input int rounds);
     logic [31:0] value;
@@ -1429,20 +1448,7 @@ module tb_alarm;
       reg_write(16'h0018, 32'(ca_enable));
       set_config(1'b1);
       clear_defects();
-      for (int n = 0; n < 96; n++) begin
-        int head;
-        logic [6:0] flags;
-        head  = head_of($urandom_range(SLOTS - 1, 0));
-        flags = 7'(1 << $urandom_range(3, 0));
-        if ($urandom_range(3, 0) == 0) flags = 7'b0000101;
-        send_poh(head, flags, 4'd0);
-      end
-      for (int p = 0; p < PORTS; p++) begin
-        if ($urandom_range(2, 0) == 0) set_port(p, 6'b001000);
-      end
-      settle();
-      drop_checking = 1'b1;
-      compare_all("ca_enable");
+      ca_enable_defects("ca_enable");
 
       // Check that TIM-S gives SF exactly where it fails the port
       compare_snapshot("ca_enable");
@@ -1818,18 +1824,7 @@ module tb_alarm;
       end
 
       // The actions of the read CA_ENABLE against path and section defects
-      for (int n = 0; n < 96; n++) begin
-        logic [6:0] flags;
-        flags = 7'(1 << $urandom_range(3, 0));
-        if ($urandom_range(3, 0) == 0) flags = 7'b0000101;
-        send_poh(head_of($urandom_range(SLOTS - 1, 0)), flags, 4'd0);
-      end
-      for (int p = 0; p < PORTS; p++) begin
-        if ($urandom_range(2, 0) == 0) set_port(p, 6'b001000);
-      end
-      settle();
-      drop_checking = 1'b1;
-      compare_all("ctrl_regs");
+      ca_enable_defects("ctrl_regs");
       drop_checking = 1'b0;
     end
 
