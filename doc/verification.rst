@@ -727,7 +727,7 @@ copy in frame 16, where the LOP window of those slots ends one frame late.
        (``access && we`` to ``!(access && we)``). A write then lands one
        cycle late, and a read of one of the four, which carries write data 0,
        clears it.
-     - Passed all 27 earlier alarm unit tests, which read each of the four
+     - Passed all 26 earlier alarm unit tests, which read each of the four
        at most once after writing it. Killed by the alarm unit test
        ``ctrl_regs`` seed 52, whose second read of ``IRQ_CTRL`` gives 0, and
        at the ports of ``aoh_top`` by the top-level run ``alarm_ctrl_read``

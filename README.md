@@ -245,7 +245,7 @@ are pessimistic and speeds are given per CPU second.
 | Per-slot state in RAM | `aoh_hoptr` 354,188 → 64,862 cells, 100,353 → 14,826 flops, 0 → 32 macros, 50,930 → 15,755 µm², +19 → +36 ps by the layout estimate. `aoh_hopoh` 449,257 → 115,002 cells, 135,203 → 27,278 flops, 102 → 150 macros, 93,565 → 54,038 µm², +39 → +22 ps. `aoh_bermon` 434,612 → 141,858 cells, 121,275 → 23,973 flops, 76 → 108 macros, 81,149 → 43,392 µm², +16 → +20 ps. Each run synthesized the one unit before and after its move; the unit tests of the three units pass in the default and the macro build. Since every deep table is tiled from the 64-word register file, the three units hold 32, 252 and 148 macros | `make synth UNITS=UNIT`, `make test-units-macros` |
 | Formal proofs | `afifo` (lost, duplicated or reordered words, overrun, leaving bound) in full and under resets of either side through the reset crossing (no word of an earlier reset read) to 40 steps on two clocks and 60 cycles on one clock, `ptr_fsm` (LOP from alternating AIS and normal pointers, NDF after a justification) in full, `rst_xing` (other half at rest since the last reset before either half is released, no request taking an earlier acknowledge, release within 16 and 18 cycles of a lone reset and 27 and 28 of a repeated one) in full on one clock, the release and request checks to 40 steps on two clocks and the 2- and 3-edge bounds in full on two clocks, with up to three edges of one clock between edges of the other, `csr` (one response per access within 37 cycles, SLVERR in receive reset, no late answer taken) to 80 cycles on one clock, every cover reached: 20 passed, 0 failed in 238.0 CPU s with the `es` and `xc` sets | `make formal` |
 | LCAS protocol models | The handshake of one LCAS VCG (three members, one add and one remove outstanding, errored packets and `PACKET_ERR`, late and lost returns, a member failure, a receive reset) passes with 151,461 states in 28 to 39 s on two threads, and the sink entry pipeline with 61,710 states in about 1 s. LCAS is specified but not built, so no test covers it yet | `make model` |
-| Mutants | 31 rows in `dv/mutants/mutants.tsv`, deliberate test bugs applied to a copy of the sources: 30 drawn rows and row 37, a fault reported from outside. The per-slot RAM move removed the lines of rows 6, 8, 10, 12 and 26, and rows 32 to 36 were drawn in their place with the table's draw. Each row is killed by the unit test its row names, or is row 22, proved equivalent by its eqy proof, or row 3, waived with its reason. Row 36 survived every hoptr test and is killed by the new test `hoptr/h1_in_sweep/1` Rows 20, 23, 24, 25, 27, 30 and 33 follow their lines, which the mended RTL moved. All 31 rows passed in the last CI. Row 37 negates the write condition of the four control registers of the alarm unit, so that a read clears the register it reads. It passed all 27 earlier alarm unit tests when run on the copy, and is killed by the new unit test `alarm/ctrl_regs/52` and, at the ports of `aoh_top`, by the new run `alarm_ctrl_read` (seed 93), which reads each of them back twice after writing it and checks the AIS-P that the written `CA_ENABLE` gives after those reads (`doc/verification.rst`, "Scenario runs") | `make mutants`, `make test` in `bash .ci/run` |
+| Mutants | 31 rows in `dv/mutants/mutants.tsv`, deliberate test bugs applied to a copy of the sources: 30 drawn rows and row 37, a fault reported from outside. The per-slot RAM move removed the lines of rows 6, 8, 10, 12 and 26, and rows 32 to 36 were drawn in their place with the table's draw. Each row is killed by the unit test its row names, or is row 22, proved equivalent by its eqy proof, or row 3, waived with its reason. Row 36 survived every hoptr test and is killed by the new test `hoptr/h1_in_sweep/1` Rows 20, 23, 24, 25, 27, 30 and 33 follow their lines, which the mended RTL moved. All 31 rows passed in the last CI. Row 37 negates the write condition of the four control registers of the alarm unit, so that a read clears the register it reads. It passed all 26 earlier alarm unit tests when run on the copy, and is killed by the new unit test `alarm/ctrl_regs/52` and, at the ports of `aoh_top`, by the new run `alarm_ctrl_read` (seed 93), which reads each of them back twice after writing it and checks the AIS-P that the written `CA_ENABLE` gives after those reads (`doc/verification.rst`, "Scenario runs") | `make mutants`, `make test` in `bash .ci/run` |
 | Unit test, proof and mutant CPU time | 805 CPU s for the 194 unit tests of `make test`, 285 CPU s for `make formal` and 159 CPU s for the 31 mutants in the last CI run. Each mutant runs the one test its row names and elaborates the design in slang before it | `bash .ci/run` |
 | Harness speed | In the last CI, with the compiler profile, the 256-frame runs ran at 23,768 and 23,022 receive cycles per CPU second (seeds 13 and 14) and the 96-frame run at 22,234 (seed 11), with eight jobs beside each other and four layouts on the same machine. The plain build ran at 6,867 to 8,538 receive cycles per CPU second in `make speed` on one core (`doc/verification.rst`, "Test levels") | `bash .ci/run`, `make speed` |
 | Regression | On commit `effbcbf` with five jobs: 381 of 381 jobs passed (every unit test of both lists, every top-level run of `top.list` and `regress.list` in the default, `nolo`, `noxc` and macro builds, `make formal`, lint, synthesis lint and the 30 mutants), in 3,779 s of wall time and 19,423 CPU seconds. Random seed 212 was added to `regress.list` as a known failure after that run, and passes since a fault of the drop tracker and one of the model were mended (`doc/verification.rst`, "Random runs"). An earlier run on `cd746bd` with four jobs passed 365 of 365 | `make regress JOBS=5` |
