@@ -249,7 +249,7 @@ are pessimistic and speeds are given per CPU second.
 | Unit test, proof and mutant CPU time | 805 CPU s for the 194 unit tests of `make test`, 285 CPU s for `make formal` and 159 CPU s for the 31 mutants in the last CI run. Each mutant runs the one test its row names and elaborates the design in slang before it | `bash .ci/run` |
 | Harness speed | In the last CI, with the compiler profile, the 256-frame runs ran at 23,768 and 23,022 receive cycles per CPU second (seeds 13 and 14) and the 96-frame run at 22,234 (seed 11), with eight jobs beside each other and four layouts on the same machine. The plain build ran at 6,867 to 8,538 receive cycles per CPU second in `make speed` on one core (`doc/verification.rst`, "Test levels") | `bash .ci/run`, `make speed` |
 | Regression | On commit `effbcbf` with five jobs: 381 of 381 jobs passed (every unit test of both lists, every top-level run of `top.list` and `regress.list` in the default, `nolo`, `noxc` and macro builds, `make formal`, lint, synthesis lint and the 30 mutants), in 3,779 s of wall time and 19,423 CPU seconds. Random seed 212 was added to `regress.list` as a known failure after that run, and passes since a fault of the drop tracker and one of the model were mended (`doc/verification.rst`, "Random runs"). An earlier run on `cd746bd` with four jobs passed 365 of 365 | `make regress JOBS=5` |
-| CI | 255 passed, 0 failed, no known failures, in 515 s of wall time and 3,881 s of CPU time in one pool of 8 jobs on a clean clone of `e3347d9` with an empty home folder. The pool's replay on two slots gave 1,941 s (32 minutes), against the 80-minute limit. The one commit after it shares the irq set-up of two alarm unit tests in one task; those two tests and mutant rows 15 to 17 and 37 were run again on it and pass or are killed | `bash .ci/run` |
+| CI | 255 passed, 0 failed, no known failures, in 515 s of wall time and 3,881 s of CPU time in one pool of 8 jobs on a clean clone of `e3347d9` with an empty home folder. The pool's replay on two slots gave 1,941 s (32 minutes), against the 80-minute limit. The commits after it move the irq set-up and the `CA_ENABLE` defect draw of the alarm unit tests into shared tasks and correct texts; the whole alarm list (27 tests) and mutant rows 15 to 17 and 37 were run again on them and pass or are killed | `bash .ci/run` |
 
 ## Repository layout
 
